@@ -1,0 +1,48 @@
+SHELL := /bin/bash
+BUILD ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+TOP_FILES := rtl/bz_top.f
+
+VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+	-CFLAGS -O1
+SIM_ARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
+TOP_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests.list 2>/dev/null)
+
+.PHONY: all lint test elab unit-% top-build top-% clean
+
+all: lint test elab
+
+# unit tests: dv/unit/<name>/files.f with top module tb_<name>
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR_SIM) -f dv/unit/$*/files.f --top-module tb_$* \
+		-Mdir $(BUILD)/unit/$* -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 \
+		|| { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	cd $(BUILD)/unit/$* && ./Vtb $(SIM_ARGS) > run.log 2>&1; \
+		status=$$?; tail -5 run.log; \
+		[ $$status -eq 0 ] && grep -q '^TEST PASSED' run.log
+
+# top-level tests share one build and pick the test by plusarg
+top-build:
+	@mkdir -p $(BUILD)/top
+	$(VERILATOR_SIM) -f dv/top/files.f --top-module tb_top \
+		-Mdir $(BUILD)/top -o Vtb > $(BUILD)/top/build.log 2>&1 \
+		|| { tail -40 $(BUILD)/top/build.log; exit 1; }
+
+top-%:
+	@mkdir -p $(BUILD)/top
+	cd $(BUILD)/top && ./Vtb $(SIM_ARGS) +TEST=$* > $*.log 2>&1; \
+		status=$$?; tail -5 $*.log; \
+		[ $$status -eq 0 ] && grep -q '^TEST PASSED' $*.log
+
+test:
+	BUILD=$(BUILD) SEED=$(SEED) scripts/run_tests.sh $(UNIT_TESTS:%=unit-%) \
+		$(if $(TOP_TESTS),top-build) $(TOP_TESTS:%=top-%)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,144 @@
+Brienz-AE design
+================
+
+This document describes how the units of Brienz-AE fit together: their ports, the
+cycle in which each internal interface is valid, and the rules that keep the
+latency fixed and the control state safe from upsets. What is seen at the block's
+ports is specified in the interface specification.
+
+Units
+-----
+
+=====================  ===================================================================
+Module                 Contents
+=====================  ===================================================================
+``bz_top``             reset synchronizers, unit instances, event merge
+``bz_timing``          phase counter and lock, fast-command decode and actions, crossing
+                       and period counters, slot index and count, snapshot
+``bz_encoder``         ``bz_capture``, ``bz_conv``, ``bz_dense``, ``bz_scorer``, the
+                       triplicated side-band and the alignment delay
+``bz_param_bank``      working parameter words with parity, placed inside each consumer
+``bz_weight_store``    golden SRAM, sweep, priority queue, load and readback
+``bz_trig_framer``     trigger frames, CRC-8, idle frames, training
+``bz_latency_buffer``  four data banks, metadata array, SECDED encode, read sequencer
+``bz_readout``         accept controller, derandomizer, serializer with CRC-16
+``bz_i2c_target``      I2C target with synchronizers and glitch filter
+``bz_regfile``         triplicated registers, states, parameter load and readback
+``bz_seu_mgr``         event counters and sticky flags
+=====================  ===================================================================
+
+The common library in ``rtl/common`` holds ``bz_pkg`` with every shared type,
+``bz_tmr_reg``, ``bz_par_reg``, ``bz_secded_enc``, ``bz_secded_dec``, ``bz_crc``,
+``bz_ram_1p``, ``bz_sync``, ``bz_rst_sync`` and ``bz_rst_vote``.
+
+Resets
+------
+
+``bz_top`` holds two ``bz_rst_sync`` instances, each with three independent
+two-flop synchronizers. The first asserts asynchronously and releases on the
+clock, and feeds every unit except the weight store. The second also asserts on a
+clock edge and feeds the weight store, so that the SRAM is deselected on an edge
+before any of the logic that drives it is reset. Every unit takes a 3-bit
+``rst_ni``. Copy k of every ``bz_tmr_reg`` is reset by bit k, so an upset in one
+synchronizer resets one copy only and voting repairs it. Other reset flops use the
+majority of the three bits from ``bz_rst_vote``.
+
+Common library
+--------------
+
+==================  ============================================================================
+Module              Ports and behaviour
+==================  ============================================================================
+``bz_tmr_reg``      ``#(type T, T ResetValue)``: ``clk_i``, ``rst_ni[2:0]``, ``en_i``, ``d_i``,
+                    ``q_o``, ``mismatch_o``. Three copies with keep attributes. Each copy loads
+                    ``d_i`` when ``en_i`` is high and the voted ``q_o`` otherwise, so a single
+                    upset is gone after one edge. ``mismatch_o`` is high while the copies
+                    differ.
+``bz_par_reg``      ``#(Width)``: ``clk_i``, ``en_i``, ``d_i``, ``q_o``, ``error_o``. Not reset.
+                    One parity bit per group of at most 32 bits, computed from ``d_i`` and
+                    checked at ``q_o``. ``error_o`` is the OR over groups.
+``bz_secded_enc``   ``#(DataWidth)``: ``data_i``, ``code_o``. Extended Hamming, code width
+                    DataWidth + ``secded_check_bits(DataWidth)``, data in the low bits.
+``bz_secded_dec``   ``#(DataWidth)``: ``code_i``, ``data_o``, ``single_o``, ``double_o``.
+``bz_crc``          ``#(CrcWidth, Poly, DataWidth)``: ``crc_i``, ``data_i``, ``crc_o``. One
+                    combinational step over ``data_i``, most significant bit first.
+``bz_ram_1p``       ``#(Words, Width)``: ``clk_i``, ``req_i``, ``we_i``, ``addr_i``,
+                    ``wdata_i``, ``rdata_o``. Read data in the cycle after a read request,
+                    held until the next read. The simulation array is ``mem``. For synthesis
+                    it is tiled from IHP SG13G2 macros.
+``bz_sync``         ``#(Width, Stages, ResetValue)``: ``clk_i``, ``rst_ni``, ``d_i``, ``q_o``.
+``bz_rst_sync``     ``#(SyncAssert)``: ``clk_i``, ``rst_ni``, ``rst_no[2:0]``.
+``bz_rst_vote``     ``rst_ni[2:0]``, ``rst_no``: majority of three resets.
+==================  ============================================================================
+
+Slot timing inside the block
+----------------------------
+
+The timing unit drives ``bz_slot_t`` and ``bz_cmd_t`` from registers. ``phase`` is
+the phase of the current cycle at the input ports, and ``locked`` rises in phase 1
+of slot 0. ``index`` (slot number modulo 256), ``count`` (slot number saturated at
+256), ``crossing`` and ``period`` describe slot s in phases 1, 2 and 3 of slot s and
+phase 0 of slot s+1. Command pulses for slot s (``accept``, ``link_reset``,
+``cal_pulse``, ``snapshot``) are high in phase 1 of slot s.
+
+With cycle 0 the cycle of word 3 of a slot and c_q the cycle of word q, the
+internal interfaces are valid as follows.
+
+=========================================  =======================================
+Interface                                  Cycle
+=========================================  =======================================
+activations of word q, capture to conv     c_q + 5
+convolution outputs of row q, to dense     c_q + 8
+latents, dense to scorer                   13
+score, anomaly bits and energy sum         18
+``bz_trig_req_t`` to the framer            30
+trigger word 0 at ``trig_data_o``          32
+raw values of word q to the buffer         c_q + 4, one quarter per cycle
+metadata to the buffer                     8
+accept decision in ``bz_readout``          phase 1 of the accepting slot
+=========================================  =======================================
+
+The capture unit writes a quarter to the latency buffer in every cycle after lock,
+frame or not, so exactly one bank is written in each cycle. The buffer's read
+sequencer reads bank (w + 2) mod 4, w the bank being written, and returns one
+quarter per cycle for four consecutive cycles with the metadata word in one of
+them. The framer receives one ``bz_trig_req_t`` per slot, in cycle 30, and throttle
+from the readout in the same cycle.
+
+Unit ports
+----------
+
+Every unit has ``clk_i`` and ``rst_ni[2:0]`` and drives ``events_o``
+(``bz_events_t``, zero in unused fields), which ``bz_top`` ORs into the event
+input of ``bz_seu_mgr``.
+
+=====================  =========================================================================
+Module                 Other ports
+=====================  =========================================================================
+``bz_timing``          ``fe_valid_i``, ``fe_first_i``, ``fc_valid_i``, ``fc_data_i``, ``cfg_i``,
+                       ``slot_o``, ``cmd_o``, ``cal_pulse_o``, ``snap_crossing_o``,
+                       ``snap_period_o``
+``bz_encoder``         ``fe_valid_i``, ``fe_first_i``, ``fe_data_i``, ``slot_i``, ``cfg_i``,
+                       ``param_wr_i``, ``param_hit_o``, ``lb_wr_o``, ``lb_meta_wr_o``,
+                       ``trig_req_o``
+``bz_trig_framer``     ``cmd_i``, ``cfg_i``, ``trig_req_i``, ``throttle_i``, ``trig_valid_o``,
+                       ``trig_first_o``, ``trig_data_o``, ``training_o``
+``bz_weight_store``    ``cfg_i``, ``ws_req_i``, ``ws_rsp_o``, ``status_o``, ``param_hit_i``,
+                       ``param_wr_o``
+``bz_latency_buffer``  ``slot_i``, ``lb_wr_i``, ``lb_meta_wr_i``, ``rd_req_i``, ``rd_rsp_o``
+``bz_readout``         ``slot_i``, ``cmd_i``, ``cfg_i``, ``rd_req_o``, ``rd_rsp_i``,
+                       ``throttle_o``, ``ro_valid_o``, ``ro_ready_i``, ``ro_first_o``,
+                       ``ro_last_o``, ``ro_data_o``
+``bz_i2c_target``      ``scl_i``, ``sda_i``, ``i2c_addr_i``, ``sda_oe_o``, ``reg_req_o``,
+                       ``reg_rsp_i``
+``bz_regfile``         ``reg_req_i``, ``reg_rsp_o``, ``cfg_o``, ``ws_req_o``, ``ws_rsp_i``,
+                       ``ws_status_i``, ``locked_i``, ``throttle_i``, ``training_i``,
+                       ``snap_crossing_i``, ``snap_period_i``, ``counters_i``, ``sticky_i``,
+                       ``clear_counters_o``, ``sticky_clear_o``
+``bz_seu_mgr``         ``events_i``, ``clear_counters_i``, ``sticky_clear_i``, ``counters_o``,
+                       ``sticky_o``
+=====================  =========================================================================
+
+``counters_o`` is ``logic [NumCounters-1:0][CounterWidth-1:0]`` and ``sticky_o``
+and ``sticky_clear_i`` are ``logic [NumSticky-1:0]``, both indexed by the
+enumerations in ``bz_pkg``.

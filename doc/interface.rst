@@ -1,0 +1,671 @@
+Brienz-AE interface specification
+=================================
+
+Brienz-AE takes one 64-channel calorimeter frame every four cycles, calibrates it,
+encodes it to 16 six-bit latents with a convolution and a dense layer, scores the
+latents against a programmed mean and sends the result on the trigger link exactly
+32 cycles after the frame's last input word. Every frame is also stored in a
+256-slot latency buffer, and frames named by an accept command are read out on the
+readout link. Parameters are loaded over I2C into a golden SRAM and copied by a
+scrubber into parity-protected flops beside the arithmetic.
+
+This document specifies everything seen at the ports and registers. Internal
+structure is described only where it fixes an observable rule.
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i`` except ``rst_ni``, ``scl_i`` and ``sda_i``.
+
+================  ===  =====  =====================================================
+Port              Dir  Width  Function
+================  ===  =====  =====================================================
+``clk_i``         in   1      core clock, 64 MHz
+``rst_ni``        in   1      asynchronous reset, active low
+``fe_valid_i``    in   1      front-end word valid
+``fe_first_i``    in   1      word 0 of a frame
+``fe_data_i``     in   192    16 samples of 12 bits, see `Input frames`_
+``fc_valid_i``    in   1      fast-command byte valid
+``fc_data_i``     in   8      fast-command codeword
+``cal_pulse_o``   out  1      calibration pulse to the analog front end
+``scl_i``         in   1      I2C clock, asynchronous
+``sda_i``         in   1      I2C data, asynchronous
+``sda_oe_o``      out  1      pulls SDA low when high
+``i2c_addr_i``    in   3      strapped low bits of the I2C address
+``trig_valid_o``  out  1      trigger word valid
+``trig_first_o``  out  1      word 0 of a trigger frame
+``trig_data_o``   out  32     trigger link word
+``ro_valid_o``    out  1      readout word valid
+``ro_ready_i``    in   1      readout word accepted
+``ro_first_o``    out  1      first word of a record
+``ro_last_o``     out  1      last word of a record
+``ro_data_o``     out  32     readout link word
+================  ===  =====  =====================================================
+
+Every output is driven from a flop. ``i2c_addr_i`` must be static while the block
+is out of reset.
+
+Slot grid
+---------
+
+Input frames
+~~~~~~~~~~~~
+
+A frame is four words on consecutive cycles. Word q (q = 0 to 3) carries grid rows
+2q and 2q+1, that is channels 16q to 16q+15. Sample j of word q (channel 16q+j) is
+on ``fe_data_i[12j+11:12j]`` as an unsigned 12-bit value. Channel c sits at grid
+row c div 8 and column c mod 8, with row 0 at the top and column 0 at the left.
+
+Lock
+~~~~
+
+After reset the block waits for the first cycle with ``fe_valid_i`` and
+``fe_first_i`` both high. That cycle is phase 0 of slot 0, and from then on the
+phase advances by one every cycle, modulo 4, whatever the inputs do. The grid never
+realigns except through a hard reset. Word q of a frame is expected in phase q.
+Before lock no slot exists: nothing is written to the latency buffer, the trigger
+link is idle and fast commands are discarded.
+
+Slots are numbered from 0 at lock. Slot s occupies the four cycles starting at
+cycle 4s after the lock cycle.
+
+A slot carries a frame when ``fe_valid_i`` is high in all four of its cycles,
+``fe_first_i`` is high in phase 0 and low in phases 1 to 3. Any other slot after
+lock is a framing error. It is counted, its trigger frame is an idle frame, and its
+latency-buffer row is written with the empty flag set. ``fe_first_i`` and
+``fe_data_i`` are ignored in cycles with ``fe_valid_i`` low.
+
+Latency
+~~~~~~~
+
+Cycle 0 of a slot is the cycle in which its word 3 is on ``fe_data_i`` (phase 3).
+Word 0 of the slot's trigger frame is on ``trig_data_o`` in cycle 32, and words 1
+to 3 follow in cycles 33 to 35. This holds for every slot after lock, with a frame
+or without, under every register setting, scrub, load and upset. The pipeline is
+divided as follows.
+
+======================================================================  ======
+Stage                                                                   Cycles
+======================================================================  ======
+capture: input register, pedestal and gain, saturation and threshold,   5
+scale, activation
+convolution of row 3: products, adder tree and bias, ReLU and           3
+requantization
+dense layer, row 3: products, two adder-tree stages, accumulation,      5
+bias and rounding
+scorer: difference, square, weighting, sum, compare                     5
+alignment delay, after the scorer                                       12
+framer: assembly and CRC-8, output register                             2
+total                                                                   32
+======================================================================  ======
+
+``trig_valid_o`` rises in cycle 32 of slot 0 and stays high until the next hard
+reset. ``trig_first_o`` is high with word 0 of every frame.
+
+Fast commands
+-------------
+
+Codes
+~~~~~
+
+A fast command is a 4-bit code sent as an 8-bit extended Hamming codeword.
+
+====  =======================  ==========================================================
+Code  Command                  Action at the slot it acts on
+====  =======================  ==========================================================
+0     idle                     none
+1     accept                   reads out the slot L slots earlier, see `Accept readout`_
+2     crossing-counter reset   the slot gets crossing number 0
+3     period reset             the slot gets period number 0
+4     link reset               trigger-link training starts with the slot's frame
+5     calibration pulse        ``cal_pulse_o`` high for one cycle, in phase 1 of the slot
+6     counter snapshot         the slot's crossing and period numbers are latched into
+                               SNAP_CROSSING and SNAP_PERIOD
+7-15  unassigned               counted and ignored
+====  =======================  ==========================================================
+
+Encoding
+~~~~~~~~
+
+With code bits d3 to d0, the codeword bits are
+
+* b1 = d0 ^ d1 ^ d3
+* b2 = d0 ^ d2 ^ d3
+* b3 = d0
+* b4 = d1 ^ d2 ^ d3
+* b5 = d1
+* b6 = d2
+* b7 = d3
+* b0 = b1 ^ b2 ^ ... ^ b7, so that the whole byte has even parity.
+
+Bits b1 to b7 are a Hamming(7,4) codeword with bit bi at Hamming position i, and b0
+is the overall parity. Idle is 8'h00.
+
+Decoding: the syndrome is S = 4(b4^b5^b6^b7) + 2(b2^b3^b6^b7) + (b1^b3^b5^b7) and
+P is the parity of all eight bits. With P = 0 and S = 0 the byte is good. With
+P = 1 it holds a single error at bit S (bit b0 when S = 0), which is corrected and
+counted in FC_CORRECTED. With P = 0 and S not 0 it holds a double error, is counted
+in FC_UNCORRECTABLE and discarded.
+
+Timing
+~~~~~~
+
+``fc_valid_i`` may be high in any phase. A byte received in any cycle of slot s
+acts at slot s+1. When more than one byte arrives in one slot, each byte after the
+first is counted in FC_REPLACED and replaces the bytes before it, so only the last
+byte of the slot is decoded for action. A byte that turns out uncorrectable or
+unassigned leaves the slot without a command. A byte received before lock is counted
+in FC_PRELOCK and discarded, and is not decoded. The lock cycle belongs to slot 0.
+
+Crossing and period counters
+----------------------------
+
+Each slot has a 12-bit crossing number and a 16-bit period number. Slot 0 has
+crossing 0 and period 0. The crossing number of each later slot is one more than
+that of the slot before, except that it wraps to 0 after the value PERIOD_LEN,
+and the period number increments by one (modulo 2^16) in the slot where the
+crossing number wraps. A crossing-counter reset acting at slot s gives slot s
+crossing 0 without touching the period number. A period reset acting at slot s
+gives slot s period 0 without touching the crossing number. Slots before s keep
+their numbers. The trigger frame carries the low 8 bits of the crossing number as
+its tag, and the readout record carries the crossing number and the low three bits
+of the period number.
+
+Calibration and encoding
+------------------------
+
+All arithmetic is on integers. Shifting right by k with rounding means adding
+2^(k-1) for k > 0 and then shifting arithmetically right by k (round half up). A
+shift of 0 leaves the value unchanged. Saturation to a range clamps into it.
+
+Capture
+~~~~~~~
+
+For every channel c with sample x:
+
+#. d = max(x - PED[c], 0), 12 bits unsigned.
+#. e = min((d * GAIN[c]) >> 4, 65535), a 16-bit energy. The shift truncates, so the
+   gain is a Q2.8 value (256 is a gain of 1) and the energy is in sixteenths of an
+   ADC count. A full-scale sample with any gain above 256 saturates.
+#. If e < ZS[c] then e = 0 and the raw value r = 0. Otherwise r = d.
+#. a = min(round_shift(e * SCALE, ACT_SHIFT), 255), the 8-bit unsigned activation.
+
+The raw values r (12 bits each) are what the latency buffer stores and the readout
+record carries. The energy sum is E = sum of e over the 64 channels (at most 22
+bits), sent as min(E >> ESUM_SHIFT, 1023), truncating.
+
+Convolution
+~~~~~~~~~~~
+
+Eight filters of 3x3 run with stride 2 and zero padding 1 over the 8x8 activation
+grid A, giving outputs for filter f at row i and column j (i, j = 0 to 3):
+
+y = CB[f] + sum over u, v = 0 to 2 of CW[f][u][v] * A[2i-1+u][2j-1+v],
+
+where A outside the grid is 0, the weights CW are signed 8-bit and the bias CB is
+signed 16-bit in units of one product. The sum fits in 21 bits signed.
+The output activation is min(round_shift(max(y, 0), CONV_SHIFT), 255).
+
+Dense layer
+~~~~~~~~~~~
+
+The 128 convolution outputs form the input vector h with index n = 16f + 4i + j.
+Latent k (k = 0 to 15) is
+
+z = DB[k] + sum over n of DW[k][n] * h[n],
+
+with signed 8-bit weights and a signed 16-bit bias in units of one product, which
+fits in 25 bits signed. The latent is round_shift(z, DENSE_SHIFT) saturated to the
+signed 6-bit range -32 to 31.
+
+Scorer
+~~~~~~
+
+score = sum over k of IV[k] * (latent[k] - MEAN[k])^2,
+
+with signed 6-bit means and unsigned 8-bit inverse variances. The score is at most
+16 x 255 x 63^2 = 16,193,520 and is exact in 24 bits. Anomaly bit t (t = 0, 1) is
+set when score > THR[t], with THR[t] a 24-bit unsigned threshold.
+
+Accumulators are wide enough never to wrap, so saturation happens only where stated
+above.
+
+Parameters
+----------
+
+Address map
+~~~~~~~~~~~
+
+The model is 2,373 parameter words of 16 bits. Each word is used at the width in
+the table, taken from its low bits. The upper bits are stored and read back but not
+used. Signed values are two's complement.
+
+===========  =====  ==========================  =========  ======
+Address      Count  Contents                    Width      Signed
+===========  =====  ==========================  =========  ======
+0-63         64     pedestal PED[c]             12         no
+64-127       64     gain GAIN[c]                10         no
+128-191      64     zero-suppression ZS[c]      16         no
+192          1      module scale SCALE          8          no
+193-264      72     CW[f][u][v] at 193+9f+3u+v  8          yes
+265-272      8      CB[f]                       16         yes
+273-2320     2048   DW[k][n] at 273+128k+n      8          yes
+2321-2336    16     DB[k]                       16         yes
+2337-2352    16     MEAN[k]                     6          yes
+2353-2368    16     IV[k]                       8          no
+2369, 2370   2      THR[0] bits 15:0, 23:16     16, 8      no
+2371, 2372   2      THR[1] bits 15:0, 23:16     16, 8      no
+===========  =====  ==========================  =========  ======
+
+Golden copy and working copy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every word is held twice. The golden copy sits in SRAM under SECDED (16 data bits,
+6 check bits) and keeps its contents through a hard reset. The working copy is in
+flops beside the arithmetic, at the word's own width, with one parity bit over the
+data and the word's address. The scrubber sweeps the golden copy in address order,
+one word per cycle, decodes each word and writes it to the working copy. A full
+round over the 2,373 words takes at most 2,560 cycles in every state, so after a
+hard reset or a load the working copy is complete within one round.
+
+Every working word is checked in each cycle that the datapath uses it. A parity hit
+sets suspect on the slot being computed, and the word is scrubbed ahead of the
+sweep. A word found with a single-bit golden error is corrected on its way to the
+working copy, and in the run state it is also written back to the SRAM. A word
+found uncorrectable is not written to the working copy. It is counted in
+GOLDEN_UNCORRECTABLE and its address is logged in BAD_ADDR, and parity reports for
+it are ignored until it is loaded again.
+
+Loads and readback
+~~~~~~~~~~~~~~~~~~
+
+Software loads a word by writing PARAM_ADDR and then both bytes of PARAM_DATA, low
+byte first. Writing the high byte commits the word to the golden copy at
+PARAM_ADDR and increments PARAM_ADDR. The scrubber then refreshes the working copy
+of that word ahead of the sweep. Loads are accepted only in the configuration state
+and only for addresses 0 to 2,372. Any other load is refused: the golden copy and
+PARAM_ADDR are left unchanged, REFUSED_WRITES counts it and the REFUSED flag is set.
+
+Reading a word back uses the same registers. Completing a write of PARAM_ADDR starts
+a readback of that address into the readback register. Reading the low byte of
+PARAM_DATA latches the readback register into the read snapshot, increments
+PARAM_ADDR and starts the readback of the new address. Reading the high byte returns
+the snapshot's high byte. The readback returns the corrected golden word, and
+PARAM_STATUS shows whether it was uncorrectable. A readback completes within 64
+cycles, well inside one I2C byte. Readback is allowed in both states.
+
+After the high byte of PARAM_DATA, whether written or read, the register pointer
+returns to the low byte, so a single I2C transfer can stream any number of words.
+
+Trigger link
+------------
+
+Frames
+~~~~~~
+
+Each slot after lock gives one 128-bit frame, sent as four 32-bit words with bits
+127:96 first. A data frame is sent for a slot with a frame, and an idle control
+frame for a slot without one.
+
+=======  ================================  =======================================
+Bits     Data frame                        Control frame
+=======  ================================  =======================================
+127:126  2'b10                             2'b01
+125:118  crossing tag                      crossing tag
+117:116  anomaly bits, bit 116 is THR[0]   frame type: 0 idle, 1 alignment, 2 PRBS
+115:20   latent k at bits 20+6k+5:20+6k    payload
+19:10    energy sum                        0
+9        suspect                           0
+8        throttle                          throttle
+7:0      CRC-8 over bits 127:8             CRC-8 over bits 127:8
+=======  ================================  =======================================
+
+The idle payload is zero. The alignment payload is 96'hBCBC_BCBC_BCBC_BCBC_BCBC_BCBC.
+The PRBS payload is 96 successive bits of PRBS-7, the first of them in bit 115. The
+generator is a 7-bit register g set to 7'h7F at the start of the PRBS frames of each
+training. Each bit is b = g[6] ^ g[5], after which g becomes {g[5:0], b}. The
+sequence runs on from one PRBS frame to the next.
+
+CRC-8 uses the polynomial x^8 + x^2 + x + 1 (8'h07), initial value 8'h00, no
+reflection and no final inversion (CRC-8/SMBUS), over bits 127 down to 8 in that
+order.
+
+Throttle in the frame of slot n is high when all eight derandomizer entries are in
+use in phase 1 of slot n+8, as defined in `Occupancy and drops`_.
+
+Training
+~~~~~~~~
+
+A link reset acting at slot s replaces the frames of slots s to s+ALIGN_LEN-1 with
+alignment frames and those of the next PRBS_LEN slots with PRBS frames. Normal
+frames resume after that. A link reset during training restarts it. Each replaced
+frame is counted in TRAINING_FRAMES, and each link reset command in LINK_RESETS.
+With ALIGN_LEN or PRBS_LEN at 0 that part is skipped.
+
+Accept readout
+--------------
+
+Accepts
+~~~~~~~
+
+An accept acting at slot s reads out slot s - L, where L is the LATENCY register
+(32 to 250). Slot s - L is stored and readable when L is not greater than s. When
+L > s (counting slots since the last lock) the accept gets a no-data record, so no
+frame captured before a hard reset is ever read out. Accepts are numbered from 0
+after a hard reset in the order they act, and every accept consumes one event
+number, whether it is read out, answered with no data or dropped.
+
+Occupancy and drops
+~~~~~~~~~~~~~~~~~~~
+
+The derandomizer has eight entries. The decision for an accept acting at slot s is
+made in phase 1 of slot s (cycle d). An entry is in use from cycle d+1 after the
+decision that took it until the cycle in which the last data word of its record is
+transferred, inclusive. The last data word is word 25 of a data record and word 1 of
+a no-data record. A transfer is a cycle with ``ro_valid_o`` and ``ro_ready_i`` high.
+
+When fewer than eight entries are in use in cycle d, the accept takes an entry
+(for a data record or a no-data record). Otherwise it is dropped. The drop is
+counted in DROPPED_ACCEPTS and on the youngest entry in use. Each entry counts up
+to 65,535 drops, which is about 4 ms of a stalled link with an accept in every
+slot. A drop beyond that is counted in LOST_RECORDS, sets the LOST flag and sends
+no record.
+
+Records leave in the order of their event numbers. After each entry's record the
+serializer sends one empty record for each drop counted on that entry, with the
+event numbers that follow the entry's own.
+
+Records
+~~~~~~~
+
+Every record starts with a header word and ends with a trailer word. A data record
+is 27 words, and the no-data and empty records are 2 words. ``ro_first_o`` is high
+with the header and ``ro_last_o`` with the trailer. Gaps may appear between any two
+words, and ``ro_valid_o`` stays high with the same word until it is transferred.
+
+=====  ============================================================
+Word   Data record
+=====  ============================================================
+0      header
+1      tag: bits 31:20 crossing, 19:17 period bits 2:0, 16:0 zero
+2-25   raw values: word 2+k is bits 32k+31:32k of the frame vector
+26     trailer
+=====  ============================================================
+
+The frame vector is 768 bits with the raw value of channel c at bits 12c+11:12c.
+
+=====  ===================================================================
+Bits   Header
+=====  ===================================================================
+31:28  record type: 4'hA data, 4'hC no data, 4'hE empty (dropped accept)
+27     raw suspect
+26     the slot had no frame (framing error), raw values undefined
+25:24  zero
+23:0   event number
+=====  ===================================================================
+
+=====  ===================================================================
+Bits   Trailer
+=====  ===================================================================
+31     a raw-value codeword was uncorrectable and is sent as read
+30     the metadata codeword was uncorrectable and is sent as read
+29     a single-bit error was corrected in this record
+28     a parity hit in the serializer registers while sending this record
+27:16  zero
+15:0   CRC-16
+=====  ===================================================================
+
+Header bits 27 to 24 and trailer bits 31 to 16 are zero in no-data and empty
+records. The CRC-16 covers every bit of the record before it, word 0 first and bit
+31 first, including trailer bits 31:16. It uses the polynomial 16'h1021, initial
+value 16'hFFFF, no reflection and no final inversion (CRC-16/IBM-3740, check value
+16'h29B1).
+
+Slow control
+------------
+
+I2C
+~~~
+
+The block is an I2C target with the 7-bit address {4'b1001, ``i2c_addr_i``}. It
+supports standard mode, fast mode and fast-mode plus up to 1 Mbit/s and never
+stretches the clock. SCL and SDA are synchronized and filtered, and pulses shorter
+than 50 ns are ignored. A START or STOP is taken only when filtered SCL is high in
+the sample before the SDA edge and in the three samples after it, so an SDA change
+with zero hold time after the falling edge of SCL never forms one.
+
+A write transfer is START, address with R/W = 0, the register pointer, then data
+bytes. A read transfer is START, address with R/W = 1, then data bytes from the
+current pointer until the controller answers a byte with NACK. A repeated START may
+join a pointer write to a read. The target acknowledges its address and every
+written byte, and ignores transfers for other addresses. The pointer increments
+after every data byte, written or read, and wraps from 8'hFF to 8'h00, except that
+the high byte of PARAM_DATA returns it to the low byte.
+
+Registers wider than 8 bits occupy two addresses, low byte first. Writing the low
+byte stages it, and writing the high byte writes the whole register. Reading the low
+byte latches the whole register into a snapshot, from which the high byte is then
+read. Unmapped addresses read as 0 and ignore writes.
+
+Register map
+~~~~~~~~~~~~
+
+Settings (LATENCY to PERIOD_LEN) can be written only in the configuration state. A
+write in the run state is refused, counted in REFUSED_WRITES and sets the REFUSED
+flag. A LATENCY write outside 32 to 250 is refused in every state, counted in
+REFUSED_WRITES, and sets both REFUSED and LATENCY_REFUSED.
+
+=======  ============  ======  =======  ==============================================
+Address  Name          Access  Reset    Contents
+=======  ============  ======  =======  ==============================================
+0x00     ID            RO      0xB2     block identifier
+0x01     VERSION       RO      0x01     register map version
+0x02     CTRL          RW      0x00     bit 0 RUN (request the run state when 1,
+                                        return to configuration when 0); bit 1
+                                        CLEAR, write 1 to clear all event counters,
+                                        reads 0
+0x03     STATUS        RO      0x00     bit 0 locked, bit 1 run state, bit 2 run
+                                        request pending, bit 3 throttle, bit 4
+                                        trigger training, bit 5 weight store busy
+0x04     STICKY0       W1C     0x00     sticky flags 7:0
+0x05     STICKY1       W1C     0x00     sticky flags 13:8
+0x08     LATENCY       RW      64       accept latency L in slots
+0x09     ACT_SHIFT     RW      8        bits 4:0
+0x0A     CONV_SHIFT    RW      8        bits 4:0
+0x0B     DENSE_SHIFT   RW      10       bits 4:0
+0x0C     ESUM_SHIFT    RW      12       bits 3:0
+0x0D     ALIGN_LEN     RW      4        alignment frames per training
+0x0E     PRBS_LEN      RW      16       16 bits, PRBS frames per training
+0x10     PERIOD_LEN    RW      0xFFF    12 bits, last crossing number of a period
+0x14     PARAM_ADDR    RW      0        12 bits, parameter address
+0x16     PARAM_DATA    RW      0        16 bits, load on write, readback on read
+0x18     PARAM_STATUS  RO      0x00     bit 0 last readback uncorrectable, bit 1
+                                        readback register valid
+0x1A     BAD_ADDR      RO      0        bits 11:0 last uncorrectable golden
+                                        address, bit 15 valid
+0x1C     SNAP_CROSSING RO      0        12 bits, crossing number at the snapshot
+0x1E     SNAP_PERIOD   RO      0        16 bits, period number at the snapshot
+0x20     counters      RO      0        19 counters of 16 bits, counter i at
+                                        0x20+2i
+=======  ============  ======  =======  ==============================================
+
+Fields not listed read as 0. Writes of read-only registers are ignored and not
+counted.
+
+States
+~~~~~~
+
+The block is in the configuration state after a hard reset. Writing CTRL with RUN
+set requests the run state, which is entered once the weight store has no load or
+priority scrub waiting. STATUS shows the request pending until then. Writing CTRL
+with RUN clear returns to the configuration state at once and cancels a pending
+request.
+
+In the configuration state loads and settings are accepted, golden single-bit
+errors are corrected but not written back, and every trigger frame of a slot in
+flight during any cycle of the configuration state is marked suspect. A slot is in
+flight from its phase 0 to cycle 31. In the run state loads and setting writes are
+refused and corrected golden words are written back.
+
+Flags and counters
+------------------
+
+Frame flags
+~~~~~~~~~~~
+
+The suspect bit of a data frame is set when a working word used for the slot fails
+parity, when a datapath register holding the slot's data fails parity, or when the
+block is in the configuration state in any cycle while the slot is in flight. The
+raw-suspect bit of a record is set when a pedestal, gain or zero-suppression word
+used for the slot fails parity, when a capture register holding the slot fails
+parity, or when the block is in the configuration state in any cycle from the
+slot's phase 0 to cycle 8.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Each counter is 16 bits, saturates at 65,535, counts at most one event per cycle,
+and is cleared by a hard reset and by CTRL.CLEAR. A clear in the same cycle as an
+event wins.
+
+=====  ======================  ===========================================================
+Index  Counter                 Counts
+=====  ======================  ===========================================================
+0      TMR_CORRECTED           cycles with a mismatch in any triplicated register
+1      GOLDEN_CORRECTED        golden reads with a single-bit error
+2      GOLDEN_UNCORRECTABLE    golden reads with an uncorrectable error
+3      BUFFER_CORRECTED        data records with a corrected codeword
+4      BUFFER_UNCORRECTABLE    data records with an uncorrectable codeword
+5      PARITY_HITS             cycles with a working-word or datapath parity hit
+6      SUSPECT_FRAMES          data frames sent with suspect set
+7      FC_CORRECTED            fast-command bytes with a corrected single error
+8      FC_UNCORRECTABLE        fast-command bytes with a double error
+9      FC_UNASSIGNED           fast-command bytes with an unassigned code
+10     FC_REPLACED             fast-command bytes after the first in a slot
+11     FC_PRELOCK              fast-command bytes before lock
+12     FRAMING_ERRORS          slots without a frame after lock
+13     REFUSED_WRITES          refused loads and register writes
+14     DROPPED_ACCEPTS         accepts dropped with a full derandomizer
+15     LOST_RECORDS            drops beyond the per-entry count
+16     LINK_RESETS             link-reset commands acted on
+17     TRAINING_FRAMES         trigger frames replaced by training frames
+18     ACCEPTS                 accepts acted on
+=====  ======================  ===========================================================
+
+Sticky flags
+~~~~~~~~~~~~
+
+A flag is set with its event and cleared by writing 1 to its bit. A set in the same
+cycle as the clear wins.
+
+===  =======================  ==========================================
+Bit  Flag                     Set by
+===  =======================  ==========================================
+0    TMR                      TMR_CORRECTED events
+1    GOLDEN_CORRECTED         GOLDEN_CORRECTED events
+2    GOLDEN_UNCORRECTABLE     GOLDEN_UNCORRECTABLE events
+3    BUFFER_CORRECTED         BUFFER_CORRECTED events
+4    BUFFER_UNCORRECTABLE     BUFFER_UNCORRECTABLE events
+5    PARITY                   PARITY_HITS events
+6    SUSPECT                  SUSPECT_FRAMES events
+7    FC_CORRECTED             FC_CORRECTED events
+8    FC_ERROR                 FC_UNCORRECTABLE, FC_UNASSIGNED, FC_REPLACED
+                              and FC_PRELOCK events
+9    FRAMING                  FRAMING_ERRORS events
+10   REFUSED                  REFUSED_WRITES events
+11   LATENCY_REFUSED          a LATENCY write outside 32 to 250
+12   DROP                     DROPPED_ACCEPTS events
+13   LOST                     LOST_RECORDS events
+===  =======================  ==========================================
+
+Errors
+~~~~~~
+
+====================================  =====================================================
+Error                                 Outcome
+====================================  =====================================================
+fast-command single error             corrected, acted on, FC_CORRECTED
+fast-command double error             discarded, FC_UNCORRECTABLE, FC_ERROR
+unassigned code                       ignored, FC_UNASSIGNED, FC_ERROR
+second byte in a slot                 replaces the first, FC_REPLACED, FC_ERROR
+byte before lock                      discarded, FC_PRELOCK, FC_ERROR
+framing error                         idle trigger frame, empty row, FRAMING_ERRORS
+working-word parity hit               slot suspect (raw suspect for capture words), word
+                                      scrubbed first, PARITY_HITS
+datapath register parity hit          slot suspect or record trailer bit 28, PARITY_HITS
+golden single error                   corrected in the working copy, written back in run
+                                      state, GOLDEN_CORRECTED
+golden double error                   working word left as it is, BAD_ADDR,
+                                      GOLDEN_UNCORRECTABLE
+buffer or derandomizer single error   corrected at the serializer, trailer bit 29,
+                                      BUFFER_CORRECTED
+buffer or derandomizer double error   sent as read, trailer bit 31 or 30,
+                                      BUFFER_UNCORRECTABLE
+refused load or setting               no change, REFUSED_WRITES, REFUSED
+LATENCY outside 32 to 250             no change, REFUSED_WRITES, REFUSED, LATENCY_REFUSED
+full derandomizer                     accept dropped, empty record, DROPPED_ACCEPTS, DROP
+drop count beyond 65,535              no record, LOST_RECORDS, LOST
+====================================  =====================================================
+
+Where requests meet
+-------------------
+
+===============================================  =============================================
+Requests                                         Outcome
+===============================================  =============================================
+scrub write and datapath read of the same        the datapath reads the old value in that
+working word in one cycle                        cycle
+load and a sweep read of the same word in        the sweep writes the old value to the working
+flight                                           copy, then the load's priority scrub writes
+                                                 the new one; an uncorrectable result of the
+                                                 old read is discarded and does not mark the
+                                                 word bad
+load and a queued or in-flight write-back of     the write-back is cancelled
+the same word
+load and a priority scrub of the same word       the load's own scrub is never dropped
+load, readback, write-back, priority scrub       the SRAM port serves them in that order of
+and sweep in one cycle                           priority
+accept and the rewrite of its target row         cannot meet, the copy ends at least 24
+                                                 cycles before the row is rewritten
+copy into an entry and the serializer            the entry's record starts only after all of
+                                                 its rows are written
+drop and allocation in one cycle                 each accept is either stored or dropped in
+                                                 its decision cycle
+free of an entry and an accept decision in       the entry is still in use in the cycle of
+one cycle                                        its last data word
+fast command and slot boundary                   a byte in phase 3 of slot s acts at s+1, a
+                                                 byte in phase 0 of slot s+1 acts at s+2
+counter event and CTRL.CLEAR                     the clear wins
+sticky set and write-1-to-clear                  the set wins
+run request and a load in the same transfer      the load is taken first, in the configuration
+                                                 state
+===============================================  =============================================
+
+Resets
+------
+
+Hard reset
+~~~~~~~~~~
+
+``rst_ni`` low resets all control state asynchronously, except the logic that
+drives the golden SRAM, which first deselects the SRAM on a clock edge so that a
+reset can never corrupt a golden word. Datapath registers, the latency buffer and
+the derandomizer data are not reset. The golden copy keeps its contents.
+
+While ``rst_ni`` is low and until the block leaves reset, ``trig_valid_o``,
+``ro_valid_o``, ``cal_pulse_o`` and ``sda_oe_o`` are low and no input is taken.
+Let E be the first rising edge of ``clk_i`` at which ``rst_ni`` is sampled high. The
+block leaves reset at edge E+1, and the inputs are first taken at edge E+2, so a
+frame word, fast command or ``ro_ready_i`` in the cycle that ends with edge E+2 is
+the first one seen. The I2C target is then idle and answers the first START after
+it. A record being sent when the reset arrives is cut off. After the reset the grid
+locks again, the crossing, period and event numbers start from 0, registers take
+their reset values, and the block is in the configuration state. Within one scrub
+round the working copy holds the golden words again.
+
+Command resets
+~~~~~~~~~~~~~~
+
+A crossing-counter reset sets only the crossing number, and a period reset only the
+period number. A link reset restarts trigger-link training only. None of them
+drops a frame, touches the latency buffer or the readout, or changes any register.

@@ -1,0 +1,415 @@
+package bz_pkg;
+
+  // frame geometry
+  localparam int unsigned NumChannels = 64;
+  localparam int unsigned GridSize = 8;
+  localparam int unsigned WordsPerFrame = 4;
+  localparam int unsigned LanesPerWord = 16;
+  localparam int unsigned SampleWidth = 12;
+  localparam int unsigned FeDataWidth = LanesPerWord * SampleWidth;
+  localparam int unsigned FrameBits = NumChannels * SampleWidth;
+  localparam int unsigned PhaseWidth = 2;
+
+  // numeric formats
+  localparam int unsigned PedestalWidth = 12;
+  localparam int unsigned GainWidth = 10;
+  localparam int unsigned GainShift = 4;
+  localparam int unsigned EnergyWidth = 16;
+  localparam int unsigned ZsThresholdWidth = 16;
+  localparam int unsigned ScaleWidth = 8;
+  localparam int unsigned ActWidth = 8;
+  localparam int unsigned WeightWidth = 8;
+  localparam int unsigned BiasWidth = 16;
+  localparam int unsigned ShiftWidth = 5;
+  localparam int unsigned EsumShiftWidth = 4;
+  localparam int unsigned EsumRawWidth = 22;
+  localparam int unsigned EsumWidth = 10;
+  localparam int unsigned NumFilters = 8;
+  localparam int unsigned KernelSize = 3;
+  localparam int unsigned ConvOutSize = 4;
+  localparam int unsigned ConvRowOutputs = ConvOutSize * NumFilters;
+  localparam int unsigned ConvAccWidth = 21;
+  localparam int unsigned DenseInputs = NumFilters * ConvOutSize * ConvOutSize;
+  localparam int unsigned DenseAccWidth = 25;
+  localparam int unsigned NumLatents = 16;
+  localparam int unsigned LatentWidth = 6;
+  localparam int unsigned MeanWidth = 6;
+  localparam int unsigned InvVarWidth = 8;
+  localparam int unsigned ScoreWidth = 24;
+  localparam int unsigned NumThresholds = 2;
+
+  // fast commands
+  localparam int unsigned FcWidth = 8;
+  typedef enum logic [3:0] {
+    FcIdle = 4'd0,
+    FcAccept = 4'd1,
+    FcCrossingReset = 4'd2,
+    FcPeriodReset = 4'd3,
+    FcLinkReset = 4'd4,
+    FcCalPulse = 4'd5,
+    FcSnapshot = 4'd6
+  } fc_code_e;
+
+  // counters and tags
+  localparam int unsigned CrossingWidth = 12;
+  localparam int unsigned PeriodWidth = 16;
+  localparam int unsigned PeriodLowWidth = 3;
+  localparam int unsigned TagWidth = 8;
+  localparam int unsigned EventNumberWidth = 24;
+  localparam int unsigned DropCountWidth = 16;
+
+  // latency buffer and derandomizer
+  localparam int unsigned LbRows = 256;
+  localparam int unsigned LbRowAddrWidth = 8;
+  localparam int unsigned LbHalfDataWidth = FeDataWidth / 2;
+  localparam int unsigned LbHalfCodeWidth = 104;
+  localparam int unsigned LbRowWidth = 2 * LbHalfCodeWidth;
+  localparam int unsigned MetaDataWidth = 17;
+  localparam int unsigned MetaCodeWidth = 23;
+  localparam int unsigned LatencyWidth = 8;
+  localparam int unsigned LatencyMin = 32;
+  localparam int unsigned LatencyMax = 250;
+  localparam int unsigned DerandEntries = 8;
+  localparam int unsigned DerandIndexWidth = 3;
+  localparam int unsigned SlotCountWidth = 9;
+
+  // links
+  localparam int unsigned TrigWidth = 32;
+  localparam int unsigned TrigFrameWidth = 128;
+  localparam int unsigned RoWidth = 32;
+  localparam int unsigned RecordWords = 27;
+  localparam int unsigned ShortRecordWords = 2;
+  localparam int unsigned Crc8Width = 8;
+  localparam logic [7:0] Crc8Poly = 8'h07;
+  localparam logic [7:0] Crc8Init = 8'h00;
+  localparam int unsigned Crc16Width = 16;
+  localparam logic [15:0] Crc16Poly = 16'h1021;
+  localparam logic [15:0] Crc16Init = 16'hFFFF;
+
+  // trigger frame fields
+  localparam logic [1:0] TrigHeaderData = 2'b10;
+  localparam logic [1:0] TrigHeaderControl = 2'b01;
+  typedef enum logic [1:0] {
+    CtrlIdle = 2'd0,
+    CtrlAlign = 2'd1,
+    CtrlPrbs = 2'd2
+  } ctrl_type_e;
+  localparam logic [95:0] AlignPayload = {12{8'hBC}};
+  localparam logic [6:0] PrbsSeed = 7'h7F;
+
+  // readout record fields
+  typedef enum logic [3:0] {
+    RecData = 4'hA,
+    RecNoData = 4'hC,
+    RecEmpty = 4'hE
+  } rec_type_e;
+
+  // parameter store
+  localparam int unsigned ParamAddrWidth = 12;
+  localparam int unsigned ParamDataWidth = 16;
+  localparam int unsigned GoldenWords = 2560;
+  localparam int unsigned GoldenCodeWidth = 22;
+  localparam int unsigned ParamPedestalBase = 0;
+  localparam int unsigned ParamGainBase = 64;
+  localparam int unsigned ParamZsThresholdBase = 128;
+  localparam int unsigned ParamScaleAddr = 192;
+  localparam int unsigned ParamConvWeightBase = 193;
+  localparam int unsigned ParamConvBiasBase = 265;
+  localparam int unsigned ParamDenseWeightBase = 273;
+  localparam int unsigned ParamDenseBiasBase = 2321;
+  localparam int unsigned ParamMeanBase = 2337;
+  localparam int unsigned ParamInvVarBase = 2353;
+  localparam int unsigned ParamScoreThrBase = 2369;
+  localparam int unsigned ParamWords = 2373;
+  localparam int unsigned ScrubRoundCycles = GoldenWords;
+  localparam int unsigned ScrubBudget = GoldenWords - ParamWords;
+  localparam int unsigned ScrubReserve = 16;
+
+  // width of the working copy of each parameter word
+  function automatic int unsigned param_width(input logic [ParamAddrWidth-1:0] addr);
+    int unsigned word;
+    word = 32'(addr);
+    if (word < ParamGainBase) return PedestalWidth;
+    if (word < ParamZsThresholdBase) return GainWidth;
+    if (word < ParamScaleAddr) return ZsThresholdWidth;
+    if (word < ParamConvWeightBase) return ScaleWidth;
+    if (word < ParamConvBiasBase) return WeightWidth;
+    if (word < ParamDenseWeightBase) return BiasWidth;
+    if (word < ParamDenseBiasBase) return WeightWidth;
+    if (word < ParamMeanBase) return BiasWidth;
+    if (word < ParamInvVarBase) return MeanWidth;
+    if (word < ParamScoreThrBase) return InvVarWidth;
+    if (word < ParamWords) return ((word - ParamScoreThrBase) % 2 == 0) ? 16 : 8;
+    return 0;
+  endfunction
+
+  // broadcast parity over the word at its own width and its address
+  function automatic logic param_parity(input logic [ParamAddrWidth-1:0] addr,
+                                        input logic [ParamDataWidth-1:0] data);
+    logic [ParamDataWidth-1:0] mask;
+    mask = ParamDataWidth'((32'd1 << param_width(addr)) - 32'd1);
+    return ^addr ^ ^(data & mask);
+  endfunction
+
+  // secded geometry (extended hamming)
+  function automatic int unsigned secded_check_bits(input int unsigned data_width);
+    int unsigned r;
+    r = 1;
+    while ((1 << r) < data_width + r + 1) r++;
+    return r + 1;
+  endfunction
+
+  // hamming position of data bit index, skipping the powers of two
+  function automatic int unsigned secded_position(input int unsigned index);
+    int unsigned count;
+    count = 0;
+    for (int unsigned position = 3; position < 1024; position++) begin
+      if ((position & (position - 1)) != 0) begin
+        if (count == index) return position;
+        count++;
+      end
+    end
+    return 0;
+  endfunction
+
+  // data bits covered by hamming check bit
+  function automatic logic [255:0] secded_mask(input int unsigned data_width,
+                                               input int unsigned check);
+    logic [255:0] mask;
+    mask = '0;
+    for (int unsigned i = 0; i < data_width; i++) begin
+      mask[i] = ((secded_position(i) >> check) & 1) != 0;
+    end
+    return mask;
+  endfunction
+
+  // register map
+  localparam int unsigned RegAddrWidth = 8;
+  localparam int unsigned RegDataWidth = 8;
+  localparam logic [3:0] I2cAddrBase = 4'b1001;
+  localparam logic [7:0] IdValue = 8'hB2;
+  localparam logic [7:0] VersionValue = 8'h01;
+  localparam logic [7:0] RegId = 8'h00;
+  localparam logic [7:0] RegVersion = 8'h01;
+  localparam logic [7:0] RegCtrl = 8'h02;
+  localparam logic [7:0] RegStatus = 8'h03;
+  localparam logic [7:0] RegSticky0 = 8'h04;
+  localparam logic [7:0] RegSticky1 = 8'h05;
+  localparam logic [7:0] RegLatency = 8'h08;
+  localparam logic [7:0] RegActShift = 8'h09;
+  localparam logic [7:0] RegConvShift = 8'h0A;
+  localparam logic [7:0] RegDenseShift = 8'h0B;
+  localparam logic [7:0] RegEsumShift = 8'h0C;
+  localparam logic [7:0] RegAlignLen = 8'h0D;
+  localparam logic [7:0] RegPrbsLen = 8'h0E;
+  localparam logic [7:0] RegPeriodLen = 8'h10;
+  localparam logic [7:0] RegParamAddr = 8'h14;
+  localparam logic [7:0] RegParamData = 8'h16;
+  localparam logic [7:0] RegParamStatus = 8'h18;
+  localparam logic [7:0] RegBadAddr = 8'h1A;
+  localparam logic [7:0] RegSnapCrossing = 8'h1C;
+  localparam logic [7:0] RegSnapPeriod = 8'h1E;
+  localparam logic [7:0] RegCounterBase = 8'h20;
+
+  // register reset values
+  localparam logic [7:0] LatencyReset = 8'd64;
+  localparam logic [4:0] ActShiftReset = 5'd8;
+  localparam logic [4:0] ConvShiftReset = 5'd8;
+  localparam logic [4:0] DenseShiftReset = 5'd10;
+  localparam logic [3:0] EsumShiftReset = 4'd12;
+  localparam logic [7:0] AlignLenReset = 8'd4;
+  localparam logic [15:0] PrbsLenReset = 16'd16;
+  localparam logic [11:0] PeriodLenReset = 12'hFFF;
+
+  // event counters, in register order
+  typedef enum int unsigned {
+    CntTmrCorrected = 0,
+    CntGoldenCorrected = 1,
+    CntGoldenUncorrectable = 2,
+    CntBufferCorrected = 3,
+    CntBufferUncorrectable = 4,
+    CntParityHits = 5,
+    CntSuspectFrames = 6,
+    CntFcCorrected = 7,
+    CntFcUncorrectable = 8,
+    CntFcUnassigned = 9,
+    CntFcReplaced = 10,
+    CntFcPrelock = 11,
+    CntFramingErrors = 12,
+    CntRefusedWrites = 13,
+    CntDroppedAccepts = 14,
+    CntLostRecords = 15,
+    CntLinkResets = 16,
+    CntTrainingFrames = 17,
+    CntAccepts = 18
+  } counter_e;
+  localparam int unsigned NumCounters = 19;
+  localparam int unsigned CounterWidth = 16;
+
+  // one bit per counted source, ORed across units; latency_refused only sets its flag
+  typedef struct packed {
+    logic latency_refused;
+    logic accept;
+    logic training_frame;
+    logic link_reset;
+    logic lost_record;
+    logic dropped_accept;
+    logic refused_write;
+    logic framing_error;
+    logic fc_prelock;
+    logic fc_replaced;
+    logic fc_unassigned;
+    logic fc_uncorrectable;
+    logic fc_corrected;
+    logic suspect_frame;
+    logic parity_hit;
+    logic buffer_uncorrectable;
+    logic buffer_corrected;
+    logic golden_uncorrectable;
+    logic golden_corrected;
+    logic tmr_mismatch;
+  } bz_events_t;
+
+  // sticky flag bits, STICKY1 in bits 15:8
+  typedef enum int unsigned {
+    StickyTmr = 0,
+    StickyGoldenCorrected = 1,
+    StickyGoldenUncorrectable = 2,
+    StickyBufferCorrected = 3,
+    StickyBufferUncorrectable = 4,
+    StickyParity = 5,
+    StickySuspect = 6,
+    StickyFcCorrected = 7,
+    StickyFcError = 8,
+    StickyFraming = 9,
+    StickyRefused = 10,
+    StickyLatencyRefused = 11,
+    StickyDrop = 12,
+    StickyLost = 13
+  } sticky_e;
+  localparam int unsigned NumSticky = 14;
+
+  // the one configuration struct, driven by the register file
+  typedef struct packed {
+    logic run;
+    logic [LatencyWidth-1:0] latency;
+    logic [ShiftWidth-1:0] act_shift;
+    logic [ShiftWidth-1:0] conv_shift;
+    logic [ShiftWidth-1:0] dense_shift;
+    logic [EsumShiftWidth-1:0] esum_shift;
+    logic [7:0] align_len;
+    logic [15:0] prbs_len;
+    logic [CrossingWidth-1:0] period_len;
+  } bz_cfg_t;
+
+  // slot grid from the timing unit
+  typedef struct packed {
+    logic locked;
+    logic [PhaseWidth-1:0] phase;
+    logic [LbRowAddrWidth-1:0] index;
+    logic [SlotCountWidth-1:0] count;
+    logic [CrossingWidth-1:0] crossing;
+    logic [PeriodWidth-1:0] period;
+  } bz_slot_t;
+
+  // command actions, pulsed in phase 1 of the slot they act on
+  typedef struct packed {
+    logic accept;
+    logic link_reset;
+    logic cal_pulse;
+    logic snapshot;
+  } bz_cmd_t;
+
+  // parameter broadcast write and parity reports
+  typedef struct packed {
+    logic valid;
+    logic [ParamAddrWidth-1:0] addr;
+    logic [ParamDataWidth-1:0] data;
+    logic parity;
+  } bz_param_wr_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [ParamAddrWidth-1:0] addr;
+  } bz_param_hit_t;
+
+  // register bus, one request per cycle, read data in the next cycle
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [RegAddrWidth-1:0] addr;
+    logic [RegDataWidth-1:0] wdata;
+  } bz_reg_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [RegDataWidth-1:0] rdata;
+  } bz_reg_rsp_t;
+
+  // register file to weight store
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [ParamAddrWidth-1:0] addr;
+    logic [ParamDataWidth-1:0] data;
+  } bz_ws_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic uncorrectable;
+    logic [ParamDataWidth-1:0] data;
+  } bz_ws_rsp_t;
+
+  typedef struct packed {
+    logic idle;
+    logic bad_valid;
+    logic [ParamAddrWidth-1:0] bad_addr;
+  } bz_ws_status_t;
+
+  // capture to latency buffer
+  typedef struct packed {
+    logic [CrossingWidth-1:0] crossing;
+    logic [PeriodLowWidth-1:0] period_low;
+    logic empty;
+    logic raw_suspect;
+  } bz_meta_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [LbRowAddrWidth-1:0] row;
+    logic [PhaseWidth-1:0] quarter;
+    logic [FeDataWidth-1:0] data;
+  } bz_lb_wr_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [LbRowAddrWidth-1:0] row;
+    bz_meta_t meta;
+  } bz_lb_meta_wr_t;
+
+  // readout to latency buffer
+  typedef struct packed {
+    logic valid;
+    logic [LbRowAddrWidth-1:0] row;
+  } bz_lb_rd_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [PhaseWidth-1:0] quarter;
+    logic [LbRowWidth-1:0] data;
+    logic meta_valid;
+    logic [MetaCodeWidth-1:0] meta;
+  } bz_lb_rd_rsp_t;
+
+  // encoder result to trigger framer
+  typedef struct packed {
+    logic valid;
+    logic present;
+    logic [TagWidth-1:0] tag;
+    logic [NumThresholds-1:0] anomaly;
+    logic [NumLatents*LatentWidth-1:0] latents;
+    logic [EsumWidth-1:0] esum;
+    logic suspect;
+  } bz_trig_req_t;
+
+endpackage

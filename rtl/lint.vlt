@@ -1,0 +1,7 @@
+`verilator_config
+
+// the tmr voter checks its copies under reset-free conditions in an assertion only
+lint_off -rule SYNCASYNCNET -file "*bz_tmr_reg.sv"
+
+// package constants are shared by all units, so not every one is used by every build
+lint_off -rule UNUSEDPARAM -file "*bz_pkg.sv"
