@@ -13,9 +13,19 @@ SIM_ARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab unit-% top-build top-% clean
+.PHONY: all lint test elab ci unit-% top-build top-% clean
 
 all: lint test elab
+
+# verilator -Wall with the waivers in rtl/lint.vlt, then slang with its extra warnings as errors
+lint:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(TOP_FILES) --top-module bz_top
+	slang -f $(TOP_FILES) --top bz_top -Wextra -Werror
+
+# yosys elaboration of the shipped design with the SRAM macros as black boxes
+elab:
+	@mkdir -p $(BUILD)
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl
 
 # unit tests: dv/unit/<name>/files.f with top module tb_<name>
 unit-%:
@@ -40,9 +50,14 @@ top-%:
 		status=$$?; tail -5 $*.log; \
 		[ $$status -eq 0 ] && grep -q '^TEST PASSED' $*.log
 
+TEST_TARGETS := $(UNIT_TESTS:%=unit-%) $(if $(TOP_TESTS),top-build) $(TOP_TESTS:%=top-%)
+
 test:
-	BUILD=$(BUILD) SEED=$(SEED) scripts/run_tests.sh $(UNIT_TESTS:%=unit-%) \
-		$(if $(TOP_TESTS),top-build) $(TOP_TESTS:%=top-%)
+	BUILD=$(BUILD) SEED=$(SEED) scripts/run_tests.sh $(TEST_TARGETS)
+
+# everything the per-landing check runs, with one closing count
+ci:
+	BUILD=$(BUILD) SEED=$(SEED) scripts/run_tests.sh lint elab $(TEST_TARGETS)
 
 clean:
 	rm -rf $(BUILD)

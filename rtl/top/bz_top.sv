@@ -1,0 +1,218 @@
+module bz_top
+  import bz_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   fe_valid_i,
+    input  logic                   fe_first_i,
+    input  logic [FeDataWidth-1:0] fe_data_i,
+    input  logic                   fc_valid_i,
+    input  logic [    FcWidth-1:0] fc_data_i,
+    output logic                   cal_pulse_o,
+    input  logic                   scl_i,
+    input  logic                   sda_i,
+    output logic                   sda_oe_o,
+    input  logic [            2:0] i2c_addr_i,
+    output logic                   trig_valid_o,
+    output logic                   trig_first_o,
+    output logic [  TrigWidth-1:0] trig_data_o,
+    output logic                   ro_valid_o,
+    input  logic                   ro_ready_i,
+    output logic                   ro_first_o,
+    output logic                   ro_last_o,
+    output logic [    RoWidth-1:0] ro_data_o
+);
+
+  logic [2:0] rst_n;
+  logic [2:0] rst_store_n;
+
+  bz_cfg_t cfg;
+  bz_slot_t slot;
+  bz_cmd_t cmd;
+  bz_param_wr_t param_wr;
+  bz_param_hit_t param_hit;
+  bz_lb_wr_t lb_wr;
+  bz_lb_meta_wr_t lb_meta_wr;
+  bz_lb_rd_req_t rd_req;
+  bz_lb_rd_rsp_t rd_rsp;
+  bz_trig_req_t trig_req;
+  bz_reg_req_t reg_req;
+  bz_reg_rsp_t reg_rsp;
+  bz_ws_req_t ws_req;
+  bz_ws_rsp_t ws_rsp;
+  bz_ws_status_t ws_status;
+  logic throttle;
+  logic training;
+  logic [CrossingWidth-1:0] snap_crossing;
+  logic [PeriodWidth-1:0] snap_period;
+  logic [NumCounters-1:0][CounterWidth-1:0] counters;
+  logic [NumSticky-1:0] sticky;
+  logic [NumSticky-1:0] sticky_clear;
+  logic clear_counters;
+
+  bz_events_t timing_events;
+  bz_events_t encoder_events;
+  bz_events_t framer_events;
+  bz_events_t store_events;
+  bz_events_t buffer_events;
+  bz_events_t readout_events;
+  bz_events_t regfile_events;
+  bz_events_t seu_events;
+  bz_events_t events;
+
+  // resets: the weight store's also asserts on an edge, see the design notes
+  bz_rst_sync #(
+      .SyncAssert(1'b0)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  bz_rst_sync #(
+      .SyncAssert(1'b1)
+  ) u_rst_sync_store (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_store_n)
+  );
+
+  // slot grid and fast commands
+  bz_timing u_timing (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .fe_valid_i     (fe_valid_i),
+      .fe_first_i     (fe_first_i),
+      .fc_valid_i     (fc_valid_i),
+      .fc_data_i      (fc_data_i),
+      .cfg_i          (cfg),
+      .slot_o         (slot),
+      .cmd_o          (cmd),
+      .cal_pulse_o    (cal_pulse_o),
+      .snap_crossing_o(snap_crossing),
+      .snap_period_o  (snap_period),
+      .events_o       (timing_events)
+  );
+
+  // encoder datapath
+  bz_encoder u_encoder (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .fe_valid_i  (fe_valid_i),
+      .fe_first_i  (fe_first_i),
+      .fe_data_i   (fe_data_i),
+      .slot_i      (slot),
+      .cfg_i       (cfg),
+      .param_wr_i  (param_wr),
+      .param_hit_o (param_hit),
+      .lb_wr_o     (lb_wr),
+      .lb_meta_wr_o(lb_meta_wr),
+      .trig_req_o  (trig_req),
+      .events_o    (encoder_events)
+  );
+
+  bz_trig_framer u_framer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cmd_i       (cmd),
+      .cfg_i       (cfg),
+      .trig_req_i  (trig_req),
+      .throttle_i  (throttle),
+      .trig_valid_o(trig_valid_o),
+      .trig_first_o(trig_first_o),
+      .trig_data_o (trig_data_o),
+      .training_o  (training),
+      .events_o    (framer_events)
+  );
+
+  // parameter store
+  bz_weight_store u_store (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_store_n),
+      .cfg_i      (cfg),
+      .ws_req_i   (ws_req),
+      .ws_rsp_o   (ws_rsp),
+      .status_o   (ws_status),
+      .param_hit_i(param_hit),
+      .param_wr_o (param_wr),
+      .events_o   (store_events)
+  );
+
+  // latency buffer and readout
+  bz_latency_buffer u_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .slot_i      (slot),
+      .lb_wr_i     (lb_wr),
+      .lb_meta_wr_i(lb_meta_wr),
+      .rd_req_i    (rd_req),
+      .rd_rsp_o    (rd_rsp),
+      .events_o    (buffer_events)
+  );
+
+  bz_readout u_readout (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .slot_i    (slot),
+      .cmd_i     (cmd),
+      .cfg_i     (cfg),
+      .rd_req_o  (rd_req),
+      .rd_rsp_i  (rd_rsp),
+      .throttle_o(throttle),
+      .ro_valid_o(ro_valid_o),
+      .ro_ready_i(ro_ready_i),
+      .ro_first_o(ro_first_o),
+      .ro_last_o (ro_last_o),
+      .ro_data_o (ro_data_o),
+      .events_o  (readout_events)
+  );
+
+  // slow control
+  bz_i2c_target u_i2c (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .scl_i     (scl_i),
+      .sda_i     (sda_i),
+      .i2c_addr_i(i2c_addr_i),
+      .sda_oe_o  (sda_oe_o),
+      .reg_req_o (reg_req),
+      .reg_rsp_i (reg_rsp)
+  );
+
+  bz_regfile u_regfile (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .reg_req_i        (reg_req),
+      .reg_rsp_o        (reg_rsp),
+      .cfg_o            (cfg),
+      .ws_req_o         (ws_req),
+      .ws_rsp_i         (ws_rsp),
+      .ws_status_i      (ws_status),
+      .locked_i         (slot.locked),
+      .throttle_i       (throttle),
+      .training_i       (training),
+      .snap_crossing_i  (snap_crossing),
+      .snap_period_i    (snap_period),
+      .counters_i       (counters),
+      .sticky_i         (sticky),
+      .clear_counters_o (clear_counters),
+      .sticky_clear_o   (sticky_clear),
+      .events_o         (regfile_events)
+  );
+
+  // event counters and flags
+  assign events = timing_events | encoder_events | framer_events | store_events |
+                  buffer_events | readout_events | regfile_events | seu_events;
+
+  bz_seu_mgr u_seu (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .events_i        (events),
+      .clear_counters_i(clear_counters),
+      .sticky_clear_i  (sticky_clear),
+      .counters_o      (counters),
+      .sticky_o        (sticky),
+      .events_o        (seu_events)
+  );
+
+endmodule
