@@ -13,7 +13,7 @@ SIM_ARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab ci unit-% top-build top-% clean
+.PHONY: all lint test elab ci formal formal-% unit-% top-build top-% clean
 
 all: lint test elab
 
@@ -55,9 +55,19 @@ TEST_TARGETS := $(UNIT_TESTS:%=unit-%) $(if $(TOP_TESTS),top-build) $(TOP_TESTS:
 test:
 	BUILD=$(BUILD) SEED=$(SEED) scripts/run_tests.sh $(TEST_TARGETS)
 
+# symbiyosys proofs, one per .sby file
+FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+
+formal: $(FORMAL_PROOFS:%=formal-%)
+
+formal-%:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/$* $*.sby > /dev/null; \
+		status=$$?; tail -3 $(abspath $(BUILD))/formal/$*/logfile.txt; [ $$status -eq 0 ]
+
 # everything the per-landing check runs, with one closing count
 ci:
-	BUILD=$(BUILD) SEED=$(SEED) scripts/run_tests.sh lint elab $(TEST_TARGETS)
+	BUILD=$(BUILD) SEED=$(SEED) scripts/run_tests.sh lint elab $(TEST_TARGETS) $(FORMAL_PROOFS:%=formal-%)
 
 clean:
 	rm -rf $(BUILD)

@@ -44,4 +44,27 @@ module bz_tmr_reg #(
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) mismatch_o |=> !mismatch_o);
 `endif
 
+`ifdef FORMAL
+  // proved by sby with the copies free at the start, which stands for any single upset
+  logic formal_started = 1'b0;
+  logic [Width-1:0] formal_expected;
+
+  always_ff @(posedge clk_i) begin
+    formal_started  <= 1'b1;
+    formal_expected <= en_i ? Width'(d_i) : voted;
+  end
+
+  always_comb begin
+    assume (rst_ni == 3'b111);
+    if (copies[0] == copies[1]) assert (q_o == T'(copies[0]));
+    if (copies[1] == copies[2]) assert (q_o == T'(copies[1]));
+    if (copies[0] == copies[2]) assert (q_o == T'(copies[2]));
+    if (formal_started) begin
+      assert (copies[0] == formal_expected);
+      assert (copies[1] == formal_expected);
+      assert (copies[2] == formal_expected);
+    end
+  end
+`endif
+
 endmodule
