@@ -13,7 +13,7 @@ SIM_ARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab ci formal formal-% unit-% top-build top-% clean
+.PHONY: all lint test elab ci synth formal formal-% unit-% top-build top-% clean
 
 all: lint test elab
 
@@ -54,6 +54,12 @@ TEST_TARGETS := $(UNIT_TESTS:%=unit-%) $(if $(TOP_TESTS),top-build) $(TOP_TESTS:
 
 test:
 	BUILD=$(BUILD) SEED=$(SEED) scripts/run_tests.sh $(TEST_TARGETS)
+
+# full-size synthesis and the check that every triplicated bit is three flops
+synth:
+	@mkdir -p $(BUILD)/synth
+	SYNTH_OUT=$(abspath $(BUILD))/synth TMPDIR=/tmp yosys -q -l $(BUILD)/synth/synth.log -c syn/synth.tcl
+	python3 scripts/check_tmr.py $(BUILD)/synth/bz_top.json
 
 # symbiyosys proofs, one per .sby file
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))

@@ -3,7 +3,7 @@ yosys -import
 source [file dirname [info script]]/macros.tcl
 read_slang -f rtl/bz_top.f --top bz_top
 hierarchy -check -top bz_top
-proc
+yosys proc
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 flatten
 check -assert

@@ -56,6 +56,7 @@ module bz_top
   bz_events_t store_events;
   bz_events_t buffer_events;
   bz_events_t readout_events;
+  bz_events_t i2c_events;
   bz_events_t regfile_events;
   bz_events_t seu_events;
   bz_events_t events;
@@ -176,7 +177,8 @@ module bz_top
       .i2c_addr_i(i2c_addr_i),
       .sda_oe_o  (sda_oe_o),
       .reg_req_o (reg_req),
-      .reg_rsp_i (reg_rsp)
+      .reg_rsp_i (reg_rsp),
+      .events_o  (i2c_events)
   );
 
   bz_regfile u_regfile (
@@ -202,7 +204,7 @@ module bz_top
 
   // event counters and flags
   assign events = timing_events | encoder_events | framer_events | store_events |
-                  buffer_events | readout_events | regfile_events | seu_events;
+                  buffer_events | readout_events | i2c_events | regfile_events | seu_events;
 
   bz_seu_mgr u_seu (
       .clk_i           (clk_i),

@@ -1,0 +1,148 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who worked concrete
+cases through it. Every finding below was shown with a failing case and changed the
+plan. The last column names the test or run that covers the finding in this
+repository. Tests are make targets.
+
+Findings of the first review
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A single accept into an empty derandomizer with the link ready. The serializer
+       sends header and tag and then decodes quarter 0 before the copy has written it,
+       so the previous occupant's data leaves under a good CRC.
+     - high
+     - A descriptor becomes visible only when all five rows of its entry are written.
+     - TBD
+   * - R2
+     - L = 250 with accepts in three consecutive slots. The third record's metadata
+       would be looked up after its row has been rewritten by a frame 256 crossings
+       newer.
+     - high
+     - The metadata word is read during the copy and stored, still SECDED-coded,
+       beside the data in the derandomizer.
+     - TBD
+   * - R3
+     - An upset in a pedestal word. The trigger frame is flagged, but the stored raw
+       value is wrong and its record would leave with clean SECDED and CRC. The same
+       holds for frames captured in the configuration state.
+     - high
+     - A raw-suspect bit in the metadata (capture parity hits and the configuration
+       state during capture), flagged in the record header.
+     - TBD
+   * - R4
+     - An I2C controller changes SDA with zero hold time. The synchronizers put the
+       SDA edge one sample before the SCL edge, and the target sees a repeated START
+       in mid-byte.
+     - high
+     - START and STOP qualify only with filtered SCL high in the sample before the SDA
+       edge and in the three samples after it.
+     - TBD
+   * - R5
+     - The readout link stalls for 1,100 cycles with an accept in every slot. 267
+       accepts are dropped, and an 8-bit drop count loses 12 empty records.
+     - high
+     - 16-bit drop counts on the youngest entry, a stated bound of 65,535 drops per
+       entry, and a lost-record counter and flag beyond it.
+     - TBD
+   * - R6
+     - A load of word W one cycle after the sweep reads W with a golden single-bit
+       error. The write-back of the old corrected value lands after the load and
+       undoes it.
+     - high
+     - Write-backs only in the run state, where loads are refused, and a load cancels
+       any queued or in-flight write-back of its address.
+     - TBD
+   * - R7
+     - A hard reset in mid-traffic. An accept after lock targets a row that still
+       holds a frame from before the reset and sends it as a normal record.
+     - high
+     - An accept whose target slot precedes the lock gets a no-data record (rule
+       refined by case S4 below).
+     - TBD
+   * - R8
+     - An upset in the address of the scrubber's broadcast write sends word 0x108's
+       data to word 0x100 with matching parity, so about 637 frames use a wrong weight
+       unflagged.
+     - high
+     - The parity bit covers data and address and is checked against each bank's
+       hard-wired addresses.
+     - TBD
+   * - R9
+     - The score reaches 16,193,520 while a 16-bit threshold stops at 65,535.
+     - high
+     - 24-bit score and thresholds, each threshold in two parameter words (2,373
+       words, interruption budget 187).
+     - TBD
+   * - R10
+     - Upsets in the 20,000 unprotected encoder pipeline flops give wrong frames
+       without a flag.
+     - high
+     - Every datapath pipeline register is a parity group of at most 32 bits that
+       sets suspect on its slot or flags its record.
+     - TBD
+   * - R11
+     - A working word fails parity every slot while its golden copy is
+       uncorrectable, and its priority scrubs spend the whole budget. Loads and
+       readbacks then wait up to a round, and a scrub can land after the run state
+       is entered.
+     - medium
+     - 16 budget units reserved for slow control, priority requests for an
+       uncorrectable address dropped until it is reloaded, one queue entry per
+       address, and the run state entered only with empty load and scrub queues.
+     - TBD
+
+Cases of the second review
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - One upset in the last flop of a shared reset synchronizer resets all three
+       copies of every triplicated register at once, so voting cannot help and the
+       block loses lock, settings and queued accepts.
+     - high
+     - Three independent synchronizers, copy k of every triplicated register reset by
+       synchronizer k, and single reset flops driven by their majority.
+     - ``unit-common`` (one synchronizer upset, one copy falsely reset)
+   * - S2
+     - ``rst_ni`` falls just before the edge of a golden SRAM write. The address flops
+       clear while write enable and data are still seen, so a codeword lands at
+       another address with clean SECDED.
+     - high
+     - The weight store's reset also asserts on a clock edge, so the SRAM is
+       deselected on an edge before the logic feeding it is reset.
+     - TBD
+   * - S3
+     - A sweep read of golden word A, which holds a double error, is in flight when a
+       load of A clears its bad mark. The stale uncorrectable result marks A again and
+       drops the load's scrub, so the old working word stays in use unflagged.
+     - high
+     - A load cancels the error result of any in-flight read of its address, and a
+       scrub queued by a load is never dropped.
+     - TBD
+   * - S4
+     - L = 32 and an accept acting at slot 32 after lock. Comparing L with the count of
+       slots written gives a no-data record for frame 0, which is in the buffer.
+     - high
+     - L is compared with the accepting slot's own number since lock, saturated at
+       256, and no data is returned only when L is greater.
+     - TBD

@@ -1,0 +1,122 @@
+#!/usr/bin/env bash
+# Mutation testing on one-line RTL faults.
+#   scripts/mutants.sh draw COUNT SEED   appends COUNT new rows to the table, half in control units
+#   scripts/mutants.sh run [ID ...]      applies each row to a copy of the tree and runs its test
+# A row is killed when its test fails after a clean build; a build error is reported, never a kill.
+set -u
+table=dv/mutants/table.tsv
+build=${BUILD:-build}/mutants
+
+# fixed operator list: pattern, replacement (perl syntax, applied once per line)
+operators=(
+  ' == | != '
+  ' != | == '
+  ' && | || '
+  ' \|\| | && '
+  " 1'b1| 1'b0"
+  " 1'b0| 1'b1"
+  ' \+ 1\b| + 2'
+  ' - 1\b| - 2'
+  '!\(|('
+  ' < | > '
+  ' > | < '
+  ' & | | '
+  ' \| | & '
+)
+
+# unit of a file and the test that should catch a fault in it
+test_of() {
+  case "$1" in
+    rtl/common/*) echo unit-common ;;
+    rtl/timing/*) echo unit-timing ;;
+    rtl/framer/*) echo unit-framer ;;
+    rtl/encoder/bz_capture*|rtl/encoder/bz_param_bank*) echo unit-capture ;;
+    rtl/encoder/bz_conv*) echo unit-conv ;;
+    rtl/encoder/bz_dense*|rtl/encoder/bz_scorer*) echo unit-dense ;;
+    rtl/encoder/*) echo unit-encoder ;;
+    rtl/store/*) echo unit-store ;;
+    rtl/slowctrl/*) echo unit-slowctrl ;;
+    rtl/buffer/*|rtl/readout/*) echo unit-readout ;;
+    *) echo top-main ;;
+  esac
+}
+
+candidates() {
+  # lines of logic only: no comments, declarations or assertions
+  grep -nH -E " == | != | && | \|\| | 1'b[01]| \+ 1\b| - 1\b|!\(| < | > | & | \| " $1 |
+    grep -v -E ':[0-9]+:\s*//|assert|assume|property|localparam|parameter|\$display|\$error|\$fatal|<= *[^;]*;.*//' |
+    grep -v -E ':[0-9]+:\s*(logic|input|output|typedef|function|int)\b'
+}
+
+draw() {
+  local count=$1 seed=$2 half=$(( $1 / 2 ))
+  local control datapath
+  control=$(ls rtl/timing/*.sv rtl/framer/*.sv rtl/store/*.sv rtl/buffer/*.sv rtl/readout/*.sv rtl/slowctrl/*.sv rtl/common/bz_tmr_reg.sv rtl/common/bz_secded_dec.sv)
+  datapath=$(ls rtl/encoder/*.sv)
+  mkdir -p "$(dirname "$table")"
+  [ -f "$table" ] || printf 'id\tkind\tfile\tline\told\tnew\ttest\n' > "$table"
+  local next
+  next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+  for kind in control datapath; do
+    local files n
+    if [ "$kind" = control ]; then files=$control; n=$half; else files=$datapath; n=$(( count - half )); fi
+    candidates "$files" | shuf -n "$n" --random-source=<(yes "$seed-$kind") | while IFS= read -r hit; do
+      local file line text op pattern replacement new
+      file=${hit%%:*}
+      line=$(cut -d: -f2 <<< "$hit")
+      text=$(sed -n "${line}p" "$file")
+      # first operator of the fixed list that applies to the line
+      for op in "${operators[@]}"; do
+        pattern=${op%%|*}
+        replacement=${op#*|}
+        new=$(perl -pe "s/$pattern/$replacement/" <<< "$text")
+        [ "$new" != "$text" ] && break
+      done
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$kind" "$file" "$line" \
+        "$(sed -e 's/^\s*//' <<< "$text")" "$(sed -e 's/^\s*//' <<< "$new")" "$(test_of "$file")" >> "$table"
+      next=$(( next + 1 ))
+    done
+    next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+  done
+}
+
+run_one() {
+  local id=$1 kind file line old new test dir
+  IFS=$'\t' read -r id kind file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  dir=$build/$id
+  rm -rf "$dir" && mkdir -p "$dir"
+  git ls-files -co --exclude-standard | grep -v '^build/' | tar -cf - -T - | tar -xf - -C "$dir"
+  if ! grep -qF -- "$old" <(sed -n "${line}p" "$dir/$file"); then
+    echo "$id GONE $file:$line"
+    return
+  fi
+  OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$line"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' "$dir/$file"
+  local target=$test prebuild=""
+  case "$test" in top-*) prebuild=top-build ;; esac
+  if [ -n "$prebuild" ] && ! make -C "$dir" --no-print-directory "$prebuild" BUILD=build JOBS=2 > "$dir/build.log" 2>&1; then
+    echo "$id BUILD-ERROR $test"
+    return
+  fi
+  make -C "$dir" --no-print-directory "$target" BUILD=build JOBS=2 > "$dir/test.log" 2>&1
+  local status=$?
+  if [ "$status" -eq 0 ]; then
+    echo "$id SURVIVED $test $file:$line"
+  elif [ -x "$dir/build/unit/${test#unit-}/Vtb" ] || [ -x "$dir/build/top/Vtb" ]; then
+    echo "$id KILLED $test"
+  else
+    echo "$id BUILD-ERROR $test"
+  fi
+}
+
+case "${1:-}" in
+  draw) draw "$2" "$3" ;;
+  run)
+    shift
+    ids=("$@")
+    [ ${#ids[@]} -gt 0 ] || mapfile -t ids < <(tail -n +2 "$table" | cut -f1)
+    export -f run_one
+    export table build
+    printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_one {}'
+    ;;
+  *) echo "usage: $0 draw COUNT SEED | run [ID ...]"; exit 2 ;;
+esac
