@@ -142,3 +142,26 @@ Module                 Other ports
 ``counters_o`` is ``logic [NumCounters-1:0][CounterWidth-1:0]`` and ``sticky_o``
 and ``sticky_clear_i`` are ``logic [NumSticky-1:0]``, both indexed by the
 enumerations in ``bz_pkg``.
+
+Access points
+-------------
+
+The testbench loads the golden copy by deposit and injects upsets through these
+hierarchical names below ``bz_top``.
+
+==================================================  ==========================================
+Name                                                Contents
+==================================================  ==========================================
+``u_store.u_golden.mem[a]``                         golden word a, 22-bit SECDED codeword from
+                                                    ``bz_secded_enc #(16)``
+``u_buffer.u_bank[q].u_ram.mem[row]``               quarter q of a latency-buffer row, 208 bits
+``u_buffer.u_meta.mem[row]``                        metadata of a row, 23 bits
+``<unit>.<instance>.g_copy[k].value_q``             copy k of a ``bz_tmr_reg``, for example
+                                                    ``u_timing.u_numbers``,
+                                                    ``u_regfile.u_cfg``,
+                                                    ``u_readout.u_accept_ctrl.u_queue``,
+                                                    ``u_store.u_sweep``
+``<bank>.g_word[i].word_q`` and ``parity_q``        working parameter words in each
+                                                    ``bz_param_bank``
+``<register>.data_q``, ``<register>.parity_q``      a ``bz_par_reg`` pipeline register
+==================================================  ==========================================

@@ -455,39 +455,39 @@ write in the run state is refused, counted in REFUSED_WRITES and sets the REFUSE
 flag. A LATENCY write outside 32 to 250 is refused in every state, counted in
 REFUSED_WRITES, and sets both REFUSED and LATENCY_REFUSED.
 
-=======  ============  ======  =======  ==============================================
-Address  Name          Access  Reset    Contents
-=======  ============  ======  =======  ==============================================
-0x00     ID            RO      0xB2     block identifier
-0x01     VERSION       RO      0x01     register map version
-0x02     CTRL          RW      0x00     bit 0 RUN (request the run state when 1,
-                                        return to configuration when 0); bit 1
-                                        CLEAR, write 1 to clear all event counters,
-                                        reads 0
-0x03     STATUS        RO      0x00     bit 0 locked, bit 1 run state, bit 2 run
-                                        request pending, bit 3 throttle, bit 4
-                                        trigger training, bit 5 weight store busy
-0x04     STICKY0       W1C     0x00     sticky flags 7:0
-0x05     STICKY1       W1C     0x00     sticky flags 13:8
-0x08     LATENCY       RW      64       accept latency L in slots
-0x09     ACT_SHIFT     RW      8        bits 4:0
-0x0A     CONV_SHIFT    RW      8        bits 4:0
-0x0B     DENSE_SHIFT   RW      10       bits 4:0
-0x0C     ESUM_SHIFT    RW      12       bits 3:0
-0x0D     ALIGN_LEN     RW      4        alignment frames per training
-0x0E     PRBS_LEN      RW      16       16 bits, PRBS frames per training
-0x10     PERIOD_LEN    RW      0xFFF    12 bits, last crossing number of a period
-0x14     PARAM_ADDR    RW      0        12 bits, parameter address
-0x16     PARAM_DATA    RW      0        16 bits, load on write, readback on read
-0x18     PARAM_STATUS  RO      0x00     bit 0 last readback uncorrectable, bit 1
-                                        readback register valid
-0x1A     BAD_ADDR      RO      0        bits 11:0 last uncorrectable golden
-                                        address, bit 15 valid
-0x1C     SNAP_CROSSING RO      0        12 bits, crossing number at the snapshot
-0x1E     SNAP_PERIOD   RO      0        16 bits, period number at the snapshot
-0x20     counters      RO      0        19 counters of 16 bits, counter i at
-                                        0x20+2i
-=======  ============  ======  =======  ==============================================
+=======  ==============  ======  =======  ==============================================
+Address  Name            Access  Reset    Contents
+=======  ==============  ======  =======  ==============================================
+0x00     ID              RO      0xB2     block identifier
+0x01     VERSION         RO      0x01     register map version
+0x02     CTRL            RW      0x00     bit 0 RUN (request the run state when 1,
+                                          return to configuration when 0); bit 1
+                                          CLEAR, write 1 to clear all event counters,
+                                          reads 0
+0x03     STATUS          RO      0x00     bit 0 locked, bit 1 run state, bit 2 run
+                                          request pending, bit 3 throttle, bit 4
+                                          trigger training, bit 5 weight store busy
+0x04     STICKY0         W1C     0x00     sticky flags 7:0
+0x05     STICKY1         W1C     0x00     sticky flags 13:8
+0x08     LATENCY         RW      64       accept latency L in slots
+0x09     ACT_SHIFT       RW      8        bits 4:0
+0x0A     CONV_SHIFT      RW      8        bits 4:0
+0x0B     DENSE_SHIFT     RW      10       bits 4:0
+0x0C     ESUM_SHIFT      RW      12       bits 3:0
+0x0D     ALIGN_LEN       RW      4        alignment frames per training
+0x0E     PRBS_LEN        RW      16       16 bits, PRBS frames per training
+0x10     PERIOD_LEN      RW      0xFFF    12 bits, last crossing number of a period
+0x14     PARAM_ADDR      RW      0        12 bits, parameter address
+0x16     PARAM_DATA      RW      0        16 bits, load on write, readback on read
+0x18     PARAM_STATUS    RO      0x00     bit 0 last readback uncorrectable, bit 1
+                                          readback register valid
+0x1A     BAD_ADDR        RO      0        bits 11:0 last uncorrectable golden
+                                          address, bit 15 valid
+0x1C     SNAP_CROSSING   RO      0        12 bits, crossing number at the snapshot
+0x1E     SNAP_PERIOD     RO      0        16 bits, period number at the snapshot
+0x20     counters        RO      0        19 counters of 16 bits, counter i at
+                                          0x20+2i
+=======  ==============  ======  =======  ==============================================
 
 Fields not listed read as 0. Writes of read-only registers are ignored and not
 counted.
