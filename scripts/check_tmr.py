@@ -6,36 +6,49 @@ import sys
 from collections import defaultdict
 
 COPY = re.compile(r"g_copy\[(\d)\]\.value_q")
+FLOP = re.compile(r"(sg13g2_s?df|\$_S?DFF|\$_ALDFF|\$a?dff)")
 
 
 def main(path):
     module = json.load(open(path))["modules"]["bz_top"]
     flop_outputs = set()
     for cell in module["cells"].values():
-        if "dff" in cell["type"].lower():
+        if FLOP.match(cell["type"]):
             for port, bits in cell["connections"].items():
                 if port in ("Q", "Q_N"):
                     flop_outputs.update(b for b in bits if isinstance(b, int))
-    copies = defaultdict(lambda: [0, 0, 0])
-    widths = {}
+    registers = defaultdict(dict)
     for name, net in module["netnames"].items():
         match = COPY.search(name)
-        if not match:
-            continue
-        base = COPY.sub("g_copy[*].value_q", name)
-        bits = [b for b in net["bits"] if isinstance(b, int)]
-        widths[base] = len(net["bits"])
-        copies[base][int(match.group(1))] = sum(1 for b in bits if b in flop_outputs)
-    if not copies:
+        if match:
+            registers[COPY.sub("g_copy[*].value_q", name)][int(match.group(1))] = net["bits"]
+    if not registers:
         print("no triplicated registers found in the netlist")
         return 1
-    bad = [(base, count) for base, count in copies.items()
-           if count != [widths[base]] * 3]
-    for base, count in bad:
-        print(f"not triplicated: {base} width {widths[base]} flops per copy {count}")
-    total = sum(widths.values())
-    print(f"{len(copies)} triplicated registers, {total} bits, {len(bad)} not kept as three flops")
-    return 1 if bad else 0
+    failed = 0
+    constant_bits = 0
+    total_bits = 0
+    for base, copies in sorted(registers.items()):
+        if sorted(copies) != [0, 1, 2]:
+            print(f"{base}: copies {sorted(copies)} in the netlist")
+            failed += 1
+            continue
+        problems = []
+        for bit, (a, b, c) in enumerate(zip(copies[0], copies[1], copies[2])):
+            total_bits += 1
+            if all(isinstance(x, str) for x in (a, b, c)) and a == b == c:
+                # all three copies tied to one constant: removed as never changing
+                constant_bits += 1
+                continue
+            if len({a, b, c}) != 3 or not all(x in flop_outputs for x in (a, b, c)):
+                problems.append(bit)
+        if problems:
+            print(f"{base}: bits {problems} are not three separate flops")
+            failed += 1
+    print(f"{len(registers)} triplicated registers, {total_bits} bits, "
+          f"{constant_bits} constant bits removed in all three copies, "
+          f"{failed} registers not kept as three flops")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

@@ -12,11 +12,11 @@ module bz_rst_sync #(
 
     if (SyncAssert) begin : g_sync_assert
       // assertion also waits for a clock edge, so the logic behind it stops on an edge
-      always_ff @(posedge clk_i) begin
+      (* keep *) always_ff @(posedge clk_i) begin
         stage_q <= {stage_q[0], rst_ni};
       end
     end else begin : g_async_assert
-      always_ff @(posedge clk_i or negedge rst_ni) begin
+      (* keep *) always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           stage_q <= 2'b00;
         end else begin

@@ -22,7 +22,7 @@ module bz_tmr_reg #(
   for (genvar k = 0; k < 3; k++) begin : g_copy
     (* keep *) logic [Width-1:0] value_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni[k]) begin
+    (* keep *) always_ff @(posedge clk_i or negedge rst_ni[k]) begin
       if (!rst_ni[k]) begin
         value_q <= Width'(ResetValue);
       end else if (en_i) begin
