@@ -1,0 +1,234 @@
+module bz_latency_buffer
+  import bz_pkg::*;
+#(
+    parameter type lb_wr_t = bz_lb_wr_t,
+    parameter type lb_meta_wr_t = bz_lb_meta_wr_t,
+    parameter type rd_req_t = bz_lb_rd_req_t,
+    parameter type rd_rsp_t = bz_lb_rd_rsp_t
+) (
+    input  logic              clk_i,
+    input  logic        [2:0] rst_ni,
+    // the shared slot struct is wider than needed here, only the phase is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bz_slot_t          slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lb_wr_t            lb_wr_i,
+    input  lb_meta_wr_t       lb_meta_wr_i,
+    input  rd_req_t           rd_req_i,
+    output rd_rsp_t           rd_rsp_o,
+    output bz_events_t        events_o
+);
+
+  localparam int unsigned Banks = WordsPerFrame;
+  localparam int unsigned ReadCycles = WordsPerFrame;
+  localparam int unsigned RemainingWidth = $clog2(ReadCycles);
+
+  typedef struct packed {
+    logic active;
+    logic [RemainingWidth-1:0] remaining;
+    logic [LbRowAddrWidth-1:0] row;
+    logic meta_pending;
+  } sequencer_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [PhaseWidth-1:0] quarter;
+    logic meta_valid;
+  } response_t;
+
+  sequencer_t sequencer_q;
+  sequencer_t sequencer_d;
+  response_t response_q;
+  response_t response_d;
+  logic sequencer_mismatch;
+  logic response_mismatch;
+
+  logic read_active;
+  logic [LbRowAddrWidth-1:0] read_row;
+  logic [PhaseWidth-1:0] write_bank;
+  logic [PhaseWidth-1:0] read_bank;
+  logic meta_read;
+
+  logic [LbRowWidth-1:0] bank_wdata;
+  logic [Banks-1:0][LbRowWidth-1:0] bank_rdata;
+  logic [MetaCodeWidth-1:0] meta_wdata;
+  logic [MetaCodeWidth-1:0] meta_rdata;
+
+  // secded encode of a quarter
+  // data bit i goes to codeword i mod 2, and the row interleaves the two codewords bit by bit,
+  // so the 192 data bits keep their own positions and the check bits fill 207:192
+  logic [1:0][LbHalfDataWidth-1:0] half_data;
+  logic [1:0][LbHalfCodeWidth-1:0] half_code;
+
+  for (genvar i = 0; i < LbHalfDataWidth; i++) begin : g_split
+    assign half_data[0][i] = lb_wr_i.data[2*i];
+    assign half_data[1][i] = lb_wr_i.data[2*i+1];
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_encode
+    bz_secded_enc #(
+        .DataWidth(LbHalfDataWidth)
+    ) u_encode (
+        .data_i(half_data[h]),
+        .code_o(half_code[h])
+    );
+  end
+
+  for (genvar i = 0; i < LbHalfCodeWidth; i++) begin : g_interleave
+    assign bank_wdata[2*i]   = half_code[0][i];
+    assign bank_wdata[2*i+1] = half_code[1][i];
+  end
+
+  bz_secded_enc #(
+      .DataWidth(MetaDataWidth)
+  ) u_meta_encode (
+      .data_i(lb_meta_wr_i.meta),
+      .code_o(meta_wdata)
+  );
+
+  // read sequencer
+  // the bank two ahead of the one being written is always free, and the write bank steps by
+  // one every cycle, so four reads in a row see every quarter once
+  assign write_bank = lb_wr_i.valid ? lb_wr_i.quarter : slot_i.phase;
+  assign read_bank = write_bank + PhaseWidth'(2);
+
+  assign read_active = rd_req_i.valid || sequencer_q.active;
+  assign read_row = sequencer_q.active ? sequencer_q.row : rd_req_i.row;
+  assign meta_read = (sequencer_q.active ? sequencer_q.meta_pending : rd_req_i.valid) &&
+      !lb_meta_wr_i.valid;
+
+  always_comb begin
+    sequencer_d = sequencer_q;
+    if (sequencer_q.active) begin
+      sequencer_d.remaining = sequencer_q.remaining - RemainingWidth'(1);
+      sequencer_d.active = sequencer_q.remaining != '0;
+      if (meta_read) begin
+        sequencer_d.meta_pending = 1'b0;
+      end
+    end else if (rd_req_i.valid) begin
+      sequencer_d.active = 1'b1;
+      sequencer_d.remaining = RemainingWidth'(ReadCycles - 2);
+      sequencer_d.row = rd_req_i.row;
+      sequencer_d.meta_pending = !meta_read;
+    end
+  end
+
+  bz_tmr_reg #(
+      .T(sequencer_t),
+      .ResetValue('0)
+  ) u_sequencer (
+      .clk_i,
+      .rst_ni,
+      .en_i      (1'b1),
+      .d_i       (sequencer_d),
+      .q_o       (sequencer_q),
+      .mismatch_o(sequencer_mismatch)
+  );
+
+  // response side-band, one cycle behind the reads
+  assign response_d.valid = read_active;
+  assign response_d.quarter = read_bank;
+  assign response_d.meta_valid = meta_read;
+
+  bz_tmr_reg #(
+      .T(response_t),
+      .ResetValue('0)
+  ) u_response (
+      .clk_i,
+      .rst_ni,
+      .en_i      (1'b1),
+      .d_i       (response_d),
+      .q_o       (response_q),
+      .mismatch_o(response_mismatch)
+  );
+
+  // data banks
+  for (genvar q = 0; q < Banks; q++) begin : u_bank
+    logic write;
+    logic read;
+
+    assign write = lb_wr_i.valid && lb_wr_i.quarter == PhaseWidth'(q);
+    assign read  = read_active && read_bank == PhaseWidth'(q);
+
+    bz_ram_1p #(
+        .Words(LbRows),
+        .Width(LbRowWidth)
+    ) u_ram (
+        .clk_i,
+        .req_i  (write || read),
+        .we_i   (write),
+        .addr_i (write ? lb_wr_i.row : read_row),
+        .wdata_i(bank_wdata),
+        .rdata_o(bank_rdata[q])
+    );
+  end
+
+  // metadata array
+  bz_ram_1p #(
+      .Words(LbRows),
+      .Width(MetaCodeWidth)
+  ) u_meta (
+      .clk_i,
+      .req_i  (lb_meta_wr_i.valid || meta_read),
+      .we_i   (lb_meta_wr_i.valid),
+      .addr_i (lb_meta_wr_i.valid ? lb_meta_wr_i.row : read_row),
+      .wdata_i(meta_wdata),
+      .rdata_o(meta_rdata)
+  );
+
+  // response, straight from the macros
+  always_comb begin
+    rd_rsp_o = '0;
+    rd_rsp_o.valid = response_q.valid;
+    rd_rsp_o.quarter = response_q.quarter;
+    rd_rsp_o.data = bank_rdata[response_q.quarter];
+    rd_rsp_o.meta_valid = response_q.meta_valid;
+    rd_rsp_o.meta = meta_rdata;
+  end
+
+  always_comb begin
+    events_o = '0;
+    events_o.tmr_mismatch = sequencer_mismatch || response_mismatch;
+  end
+
+`ifndef SYNTHESIS
+  logic [Banks-1:0] read_mask_q;
+  logic reset_n;
+
+  assign reset_n = &rst_ni;
+
+  always_ff @(posedge clk_i) begin
+    if (!reset_n) begin
+      read_mask_q <= '0;
+    end else if (read_active) begin
+      read_mask_q <= (sequencer_q.active ? read_mask_q : '0) | (Banks'(1) << read_bank);
+    end
+  end
+
+  // requests come no closer than one slot apart
+  a_request_spacing :
+  assert property (@(posedge clk_i) disable iff (!reset_n) rd_req_i.valid |-> !sequencer_q.active);
+
+  // the capture writes the bank of the current phase
+  a_write_bank :
+  assert property (@(posedge clk_i) disable iff (!reset_n)
+                   lb_wr_i.valid |-> lb_wr_i.quarter == slot_i.phase);
+
+  // four reads cover every quarter once
+  a_quarters_once :
+  assert property (@(posedge clk_i) disable iff (!reset_n)
+                   sequencer_q.active && sequencer_q.remaining == '0 |->
+                   (read_mask_q | (Banks'(1) << read_bank)) == '1);
+
+  a_quarter_unread :
+  assert property (@(posedge clk_i) disable iff (!reset_n)
+                   sequencer_q.active |-> !read_mask_q[read_bank]);
+
+  // the metadata word is read within the four cycles
+  a_meta_read :
+  assert property (@(posedge clk_i) disable iff (!reset_n)
+                   sequencer_q.active && sequencer_q.remaining == '0 |->
+                   !sequencer_q.meta_pending || meta_read);
+`endif
+
+endmodule
