@@ -42,8 +42,8 @@ Port              Dir  Width  Function
 ``ro_data_o``     out  32     readout link word
 ================  ===  =====  =====================================================
 
-Every output is driven from a flop. ``i2c_addr_i`` must be static while the block
-is out of reset.
+Every output is driven from a flop or from the voter of a triplicated flop.
+``i2c_addr_i`` must be static while the block is out of reset.
 
 Slot grid
 ---------
@@ -368,8 +368,8 @@ When fewer than eight entries are in use in cycle d, the accept takes an entry
 (for a data record or a no-data record). Otherwise it is dropped. The drop is
 counted in DROPPED_ACCEPTS and on the youngest entry in use. Each entry counts up
 to 65,535 drops, which is about 4 ms of a stalled link with an accept in every
-slot. A drop beyond that is counted in LOST_RECORDS, sets the LOST flag and sends
-no record.
+slot. A drop beyond that is counted in DROPPED_ACCEPTS and in LOST_RECORDS, sets
+the LOST flag and sends no record.
 
 Records leave in the order of their event numbers. After each entry's record the
 serializer sends one empty record for each drop counted on that entry, with the
@@ -534,8 +534,8 @@ Index  Counter                 Counts
 0      TMR_CORRECTED           cycles with a mismatch in any triplicated register
 1      GOLDEN_CORRECTED        golden reads with a single-bit error
 2      GOLDEN_UNCORRECTABLE    golden reads with an uncorrectable error
-3      BUFFER_CORRECTED        data records with a corrected codeword
-4      BUFFER_UNCORRECTABLE    data records with an uncorrectable codeword
+3      BUFFER_CORRECTED        data records with a corrected data or metadata codeword
+4      BUFFER_UNCORRECTABLE    data records with an uncorrectable data or metadata word
 5      PARITY_HITS             cycles with a working-word or datapath parity hit
 6      SUSPECT_FRAMES          data frames sent with suspect set
 7      FC_CORRECTED            fast-command bytes with a corrected single error
@@ -625,7 +625,7 @@ the same word
 load and a priority scrub of the same word       the load's own scrub is never dropped
 load, readback, write-back, priority scrub       the SRAM port serves them in that order of
 and sweep in one cycle                           priority
-accept and the rewrite of its target row         cannot meet, the copy ends at least 24
+accept and the rewrite of its target row         cannot meet, the copy ends at least 20
                                                  cycles before the row is rewritten
 copy into an entry and the serializer            the entry's record starts only after all of
                                                  its rows are written
