@@ -8,12 +8,20 @@ TOP_FILES := rtl/bz_top.f
 VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -j $(JOBS) \
 	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
 	-CFLAGS -O1
-SIM_ARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
+SIM_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# coverage builds write one data file per test into $(BUILD)/coverage
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+VERILATOR_SIM += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(abspath $(BUILD))/coverage/$@.dat
+$(shell mkdir -p $(BUILD)/coverage)
+endif
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab ci synth formal formal-% unit-% top-build top-% clean
+.PHONY: all lint test elab ci synth coverage coverage-report formal formal-% unit-% top-build top-% clean
 
 all: lint test elab
 
@@ -61,6 +69,16 @@ synth:
 	SYNTH_OUT=$(abspath $(BUILD))/synth TMPDIR=/tmp yosys -q -l $(BUILD)/synth/synth.log -c syn/synth.tcl
 	python3 scripts/check_tmr.py $(BUILD)/synth/bz_top.json
 
+# line and branch coverage of rtl/ over every test, with the exclusions in dv/coverage_exclusions.txt
+coverage:
+	@rm -rf $(BUILD)/coverage
+	-$(MAKE) --no-print-directory test COVERAGE=1
+	$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	python3 scripts/coverage.py --exclusions dv/coverage_exclusions.txt --minimum 90 \
+		$(wildcard $(BUILD)/coverage/*.dat)
+
 # symbiyosys proofs, one per .sby file
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 
@@ -73,7 +91,9 @@ formal-%:
 
 # everything the per-landing check runs, with one closing count
 ci:
-	BUILD=$(BUILD) SEED=$(SEED) scripts/run_tests.sh lint elab $(TEST_TARGETS) $(FORMAL_PROOFS:%=formal-%)
+	@rm -rf $(BUILD)/coverage
+	BUILD=$(BUILD) SEED=$(SEED) COVERAGE=1 scripts/run_tests.sh lint elab $(TEST_TARGETS) \
+		$(FORMAL_PROOFS:%=formal-%) coverage-report
 
 clean:
 	rm -rf $(BUILD)

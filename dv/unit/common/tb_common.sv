@@ -347,8 +347,9 @@ module tb_common;
     if (errors == 0 && checks > 1000) begin
       $display("TEST PASSED: %0d checks", checks);
       $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
     end
-    $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
   end
 
 endmodule
