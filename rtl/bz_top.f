@@ -1,0 +1,23 @@
+-f rtl/common.f
+rtl/timing/bz_fc_decode.sv
+rtl/timing/bz_timing.sv
+rtl/encoder/bz_capture.sv
+rtl/encoder/bz_capture_lane.sv
+rtl/encoder/bz_conv.sv
+rtl/encoder/bz_dense.sv
+rtl/encoder/bz_encoder.sv
+rtl/encoder/bz_param_bank.sv
+rtl/encoder/bz_scorer.sv
+rtl/framer/bz_prbs7.sv
+rtl/framer/bz_trig_framer.sv
+rtl/store/bz_weight_store.sv
+rtl/buffer/bz_latency_buffer.sv
+rtl/readout/bz_accept_ctrl.sv
+rtl/readout/bz_derand.sv
+rtl/readout/bz_readout.sv
+rtl/readout/bz_serializer.sv
+rtl/slowctrl/bz_i2c_filter.sv
+rtl/slowctrl/bz_i2c_target.sv
+rtl/slowctrl/bz_regfile.sv
+rtl/slowctrl/bz_seu_mgr.sv
+rtl/top/bz_top.sv

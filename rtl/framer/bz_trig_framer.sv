@@ -1,0 +1,375 @@
+module bz_trig_framer
+  import bz_pkg::*;
+#(
+    parameter type trig_req_t = bz_trig_req_t,
+    parameter type cmd_t      = bz_cmd_t
+) (
+    input  logic                       clk_i,
+    input  logic       [          2:0] rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // the framer acts on link resets only, and reads only the training lengths
+    input  cmd_t                       cmd_i,
+    input  bz_cfg_t                    cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  trig_req_t                  trig_req_i,
+    input  logic                       throttle_i,
+    output logic                       trig_valid_o,
+    output logic                       trig_first_o,
+    output logic       [TrigWidth-1:0] trig_data_o,
+    output logic                       training_o,
+    output bz_events_t                 events_o
+);
+
+  localparam int unsigned FrameWords = TrigFrameWidth / TrigWidth;
+  localparam int unsigned WordIndexWidth = $clog2(FrameWords);
+  localparam int unsigned PayloadWidth = NumLatents * LatentWidth;
+  localparam int unsigned BodyWidth = TrigFrameWidth - Crc8Width;
+  localparam int unsigned PrbsWidth = $bits(PrbsSeed);
+  localparam int unsigned TrainCountWidth = $bits(PrbsLenReset);
+  localparam int unsigned HeaderWidth = $bits(TrigHeaderData);
+  localparam int unsigned ReservedWidth = EsumWidth + 1;
+  localparam int unsigned NumTmr = 5;
+
+  // the request of the slot named by a link reset arrives this many cycles after the pulse,
+  // and the line stops one short because the training step is prepared a cycle ahead
+  localparam int unsigned LinkResetDelay = 32;
+  localparam int unsigned PendingWidth = LinkResetDelay - 1;
+
+  typedef struct packed {
+    logic [HeaderWidth-1:0] header;
+    logic [TagWidth-1:0] tag;
+    logic [NumThresholds-1:0] anomaly;
+    logic [PayloadWidth-1:0] latents;
+    logic [EsumWidth-1:0] esum;
+    logic suspect;
+    logic throttle;
+  } data_body_t;
+
+  typedef struct packed {
+    logic [HeaderWidth-1:0] header;
+    logic [TagWidth-1:0] tag;
+    ctrl_type_e kind;
+    logic [PayloadWidth-1:0] payload;
+    logic [ReservedWidth-1:0] reserved;
+    logic throttle;
+  } ctrl_body_t;
+
+  typedef enum logic [1:0] {
+    TrainNone,
+    TrainAlign,
+    TrainPrbs
+  } train_mode_e;
+
+  typedef struct packed {
+    train_mode_e mode;
+    logic [TrainCountWidth-1:0] remaining;
+    logic [PrbsWidth-1:0] prbs;
+  } step_t;
+
+  typedef struct packed {
+    logic  active;
+    step_t next;
+  } train_t;
+
+  typedef struct packed {
+    logic loaded;
+    logic [WordIndexWidth-1:0] word;
+    logic valid;
+    logic first;
+  } link_t;
+
+  typedef struct packed {
+    logic training_frame;
+    logic suspect_frame;
+    logic parity_hit;
+  } framer_events_t;
+
+  logic [PendingWidth-1:0] pending_d;
+  logic [PendingWidth-1:0] pending_q;
+  train_t train_d;
+  train_t train_q;
+  step_t upcoming_d;
+  step_t upcoming_q;
+  link_t link_d;
+  link_t link_q;
+  framer_events_t events_d;
+  framer_events_t events_q;
+  logic [NumTmr-1:0] mismatch;
+
+  logic restart;
+  logic [PrbsWidth-1:0] prbs_next;
+  logic [PayloadWidth-1:0] prbs_bits;
+  data_body_t data_body;
+  ctrl_body_t ctrl_body;
+  logic [BodyWidth-1:0] body;
+  logic [Crc8Width-1:0] crc;
+  logic [TrigFrameWidth-1:0] frame;
+  logic [FrameWords-1:0][TrigWidth-1:0] frame_q;
+  logic [FrameWords-1:0] frame_error;
+  logic out_error;
+
+  // link resets in flight, one tap per cycle
+  assign pending_d = {pending_q[PendingWidth-2:0], cmd_i.link_reset};
+
+  bz_tmr_reg #(
+      .T(logic [PendingWidth-1:0]),
+      .ResetValue('0)
+  ) u_pending (
+      .clk_i,
+      .rst_ni,
+      .en_i      (1'b1),
+      .d_i       (pending_d),
+      .q_o       (pending_q),
+      .mismatch_o(mismatch[0])
+  );
+
+  // training step of the next request, prepared a cycle ahead to keep it off the crc path
+  assign restart = pending_q[PendingWidth-1];
+
+  always_comb begin
+    upcoming_d = train_q.next;
+    if (restart) begin
+      upcoming_d.prbs = PrbsSeed;
+      if (cfg_i.align_len != '0) begin
+        upcoming_d.mode = TrainAlign;
+        upcoming_d.remaining = TrainCountWidth'(cfg_i.align_len);
+      end else if (cfg_i.prbs_len != '0) begin
+        upcoming_d.mode = TrainPrbs;
+        upcoming_d.remaining = cfg_i.prbs_len;
+      end else begin
+        upcoming_d.mode = TrainNone;
+        upcoming_d.remaining = '0;
+      end
+    end
+  end
+
+  bz_tmr_reg #(
+      .T(step_t),
+      .ResetValue('0)
+  ) u_upcoming (
+      .clk_i,
+      .rst_ni,
+      .en_i      (1'b1),
+      .d_i       (upcoming_d),
+      .q_o       (upcoming_q),
+      .mismatch_o(mismatch[4])
+  );
+
+  bz_prbs7 #(
+      .Bits(PayloadWidth)
+  ) u_prbs (
+      .state_i(upcoming_q.prbs),
+      .bits_o (prbs_bits),
+      .state_o(prbs_next)
+  );
+
+  // training state after this request
+  always_comb begin
+    train_d.active = upcoming_q.mode != TrainNone;
+    train_d.next.mode = upcoming_q.mode;
+    train_d.next.remaining = upcoming_q.remaining - 1'b1;
+    train_d.next.prbs = upcoming_q.prbs;
+    case (upcoming_q.mode)
+      TrainAlign: begin
+        if (upcoming_q.remaining == TrainCountWidth'(1)) begin
+          train_d.next.remaining = cfg_i.prbs_len;
+          train_d.next.mode = (cfg_i.prbs_len != '0) ? TrainPrbs : TrainNone;
+        end
+      end
+      TrainPrbs: begin
+        train_d.next.prbs = prbs_next;
+        if (upcoming_q.remaining == TrainCountWidth'(1)) begin
+          train_d.next.mode = TrainNone;
+        end
+      end
+      default: begin
+        train_d.next.mode = TrainNone;
+        train_d.next.remaining = '0;
+      end
+    endcase
+  end
+
+  bz_tmr_reg #(
+      .T(train_t),
+      .ResetValue('0)
+  ) u_train (
+      .clk_i,
+      .rst_ni,
+      .en_i      (trig_req_i.valid),
+      .d_i       (train_d),
+      .q_o       (train_q),
+      .mismatch_o(mismatch[1])
+  );
+
+  // frame assembly
+  always_comb begin
+    data_body.header = TrigHeaderData;
+    data_body.tag = trig_req_i.tag;
+    data_body.anomaly = trig_req_i.anomaly;
+    data_body.latents = trig_req_i.latents;
+    data_body.esum = trig_req_i.esum;
+    data_body.suspect = trig_req_i.suspect;
+    data_body.throttle = throttle_i;
+
+    ctrl_body.header = TrigHeaderControl;
+    ctrl_body.tag = trig_req_i.tag;
+    ctrl_body.kind = CtrlIdle;
+    ctrl_body.payload = '0;
+    ctrl_body.reserved = '0;
+    ctrl_body.throttle = throttle_i;
+    if (upcoming_q.mode == TrainAlign) begin
+      ctrl_body.kind = CtrlAlign;
+      ctrl_body.payload = AlignPayload;
+    end else if (upcoming_q.mode == TrainPrbs) begin
+      ctrl_body.kind = CtrlPrbs;
+      ctrl_body.payload = prbs_bits;
+    end
+  end
+
+  assign body = (trig_req_i.present && upcoming_q.mode == TrainNone) ? BodyWidth'(data_body)
+      : BodyWidth'(ctrl_body);
+
+  bz_crc #(
+      .CrcWidth (Crc8Width),
+      .Poly     (Crc8Poly),
+      .DataWidth(BodyWidth)
+  ) u_crc (
+      .crc_i (Crc8Init),
+      .data_i(body),
+      .crc_o (crc)
+  );
+
+  assign frame = {body, crc};
+
+  // frame register, one parity group per link word
+  for (genvar w = 0; w < FrameWords; w++) begin : g_frame
+    bz_par_reg #(
+        .Width(TrigWidth)
+    ) u_word (
+        .clk_i,
+        .en_i   (trig_req_i.valid),
+        .d_i    (frame[TrigFrameWidth-1-w*TrigWidth-:TrigWidth]),
+        .q_o    (frame_q[w]),
+        .error_o(frame_error[w])
+    );
+  end
+
+  // word sequencing
+  always_comb begin
+    link_d.loaded = link_q.loaded || trig_req_i.valid;
+    link_d.word   = link_q.word;
+    if (trig_req_i.valid) begin
+      link_d.word = '0;
+    end else if (link_q.loaded) begin
+      link_d.word = link_q.word + 1'b1;
+    end
+    link_d.valid = link_q.valid || link_q.loaded;
+    link_d.first = link_q.loaded && (link_q.word == '0);
+  end
+
+  bz_tmr_reg #(
+      .T(link_t),
+      .ResetValue('0)
+  ) u_link (
+      .clk_i,
+      .rst_ni,
+      .en_i      (1'b1),
+      .d_i       (link_d),
+      .q_o       (link_q),
+      .mismatch_o(mismatch[2])
+  );
+
+  // output register
+  bz_par_reg #(
+      .Width(TrigWidth)
+  ) u_out (
+      .clk_i,
+      .en_i   (link_q.loaded),
+      .d_i    (frame_q[link_q.word]),
+      .q_o    (trig_data_o),
+      .error_o(out_error)
+  );
+
+  // events
+  // a parity hit behind the crc is only counted, since the flipped bit already fails the crc
+  // of its frame at the receiver
+  assign events_d.training_frame = trig_req_i.valid && (upcoming_q.mode != TrainNone);
+  assign events_d.suspect_frame = trig_req_i.valid && (upcoming_q.mode == TrainNone)
+      && trig_req_i.present && trig_req_i.suspect;
+  assign events_d.parity_hit = (link_q.loaded && (|frame_error)) || (link_q.valid && out_error);
+
+  bz_tmr_reg #(
+      .T(framer_events_t),
+      .ResetValue('0)
+  ) u_events (
+      .clk_i,
+      .rst_ni,
+      .en_i      (1'b1),
+      .d_i       (events_d),
+      .q_o       (events_q),
+      .mismatch_o(mismatch[3])
+  );
+
+  // outputs
+  assign trig_valid_o = link_q.valid;
+  assign trig_first_o = link_q.first;
+  assign training_o   = train_q.active;
+
+  always_comb begin
+    events_o = '0;
+    events_o.training_frame = events_q.training_frame;
+    events_o.suspect_frame = events_q.suspect_frame;
+    events_o.parity_hit = events_q.parity_hit;
+    events_o.tmr_mismatch = |mismatch;
+  end
+
+`ifndef SYNTHESIS
+  logic assert_rst_n;
+
+  bz_rst_vote u_assert_rst (
+      .rst_ni,
+      .rst_no(assert_rst_n)
+  );
+
+  // verible splits system calls inside properties, so this block keeps its own layout
+  // verilog_format: off
+
+  // one request every fourth cycle once the first has arrived
+  a_request_spacing :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      link_q.loaded |-> trig_req_i.valid == (link_q.word == WordIndexWidth'(FrameWords - 1)));
+
+  a_link_reset_tap :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      restart |=> trig_req_i.valid);
+
+  // link words
+  a_valid_stays :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      trig_valid_o |=> trig_valid_o);
+
+  a_first_at_start :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      $rose(trig_valid_o) |-> trig_first_o);
+
+  a_first_valid :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      trig_first_o |-> trig_valid_o);
+
+  a_first_every_fourth :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      trig_first_o |=> !trig_first_o ##1 !trig_first_o ##1 !trig_first_o ##1 trig_first_o);
+
+  // training state
+  a_training_count :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      train_q.next.mode != TrainNone |-> train_q.next.remaining != '0);
+
+  a_training_flag :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      train_q.next.mode != TrainNone |-> train_q.active);
+
+  // verilog_format: on
+`endif
+
+endmodule
