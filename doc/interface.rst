@@ -153,8 +153,10 @@ Timing
 ``fc_valid_i`` may be high in any phase. A byte received in any cycle of slot s
 acts at slot s+1. When more than one byte arrives in one slot, each byte after the
 first is counted in FC_REPLACED and replaces the bytes before it, so only the last
-byte of the slot is decoded for action. A byte that turns out uncorrectable or
-unassigned leaves the slot without a command. A byte received before lock is counted
+byte of the slot is decoded for action, and only that byte can count in
+FC_CORRECTED, FC_UNCORRECTABLE or FC_UNASSIGNED. A corrected byte with an unassigned
+code counts in both FC_CORRECTED and FC_UNASSIGNED. A byte that turns out
+uncorrectable or unassigned leaves the slot without a command. A byte received before lock is counted
 in FC_PRELOCK and discarded, and is not decoded. The lock cycle belongs to slot 0.
 
 Crossing and period counters
@@ -164,8 +166,11 @@ Each slot has a 12-bit crossing number and a 16-bit period number. Slot 0 has
 crossing 0 and period 0. The crossing number of each later slot is one more than
 that of the slot before, except that it wraps to 0 after the value PERIOD_LEN,
 and the period number increments by one (modulo 2^16) in the slot where the
-crossing number wraps. A crossing-counter reset acting at slot s gives slot s
-crossing 0 without touching the period number. A period reset acting at slot s
+crossing number wraps. The crossing number also wraps to 0 when the slot before had
+a number above PERIOD_LEN, which happens after PERIOD_LEN is lowered. A
+crossing-counter reset acting at slot s gives slot s crossing 0. It does not touch
+the period number, which still increments at slot s when slot s-1 had a crossing
+number of PERIOD_LEN or more. A period reset acting at slot s
 gives slot s period 0 without touching the crossing number. Slots before s keep
 their numbers. The trigger frame carries the low 8 bits of the crossing number as
 its tag, and the readout record carries the crossing number and the low three bits
@@ -593,6 +598,8 @@ framing error                         idle trigger frame, empty row, FRAMING_ERR
 working-word parity hit               slot suspect (raw suspect for capture words), word
                                       scrubbed first, PARITY_HITS
 datapath register parity hit          slot suspect or record trailer bit 28, PARITY_HITS
+framer register parity hit            PARITY_HITS only; the registers follow the CRC-8, so
+                                      the receiver's CRC check finds the flipped frame
 golden single error                   corrected in the working copy, written back in run
                                       state, GOLDEN_CORRECTED
 golden double error                   working word left as it is, BAD_ADDR,
