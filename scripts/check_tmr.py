@@ -7,16 +7,31 @@ from collections import defaultdict
 
 COPY = re.compile(r"g_copy\[(\d)\]\.value_q")
 FLOP = re.compile(r"(sg13g2_s?df|\$_S?DFF|\$_ALDFF|\$a?dff)")
+INVERTER = re.compile(r"(sg13g2_inv|\$_NOT_)")
 
 
 def main(path):
     module = json.load(open(path))["modules"]["bz_top"]
-    flop_outputs = set()
-    for cell in module["cells"].values():
+    flop_of = {}
+    inverter_input = {}
+    for name, cell in module["cells"].items():
+        connections = cell["connections"]
         if FLOP.match(cell["type"]):
-            for port, bits in cell["connections"].items():
-                if port in ("Q", "Q_N"):
-                    flop_outputs.update(b for b in bits if isinstance(b, int))
+            for port in ("Q", "Q_N"):
+                for bit in connections.get(port, []):
+                    flop_of[bit] = name
+        elif INVERTER.match(cell["type"]):
+            output = connections.get("Y", [])
+            source = connections.get("A", [])
+            if len(output) == 1 and len(source) == 1:
+                inverter_input[output[0]] = source[0]
+
+    # a flop mapped with inverted storage drives the register's net through an inverter
+    def flop_behind(bit):
+        if bit in flop_of:
+            return flop_of[bit]
+        return flop_of.get(inverter_input.get(bit))
+
     registers = defaultdict(dict)
     for name, net in module["netnames"].items():
         match = COPY.search(name)
@@ -34,13 +49,14 @@ def main(path):
             failed += 1
             continue
         problems = []
-        for bit, (a, b, c) in enumerate(zip(copies[0], copies[1], copies[2])):
+        for bit, nets in enumerate(zip(copies[0], copies[1], copies[2])):
             total_bits += 1
-            if all(isinstance(x, str) for x in (a, b, c)) and a == b == c:
+            if all(isinstance(x, str) for x in nets) and len(set(nets)) == 1:
                 # all three copies tied to one constant: removed as never changing
                 constant_bits += 1
                 continue
-            if len({a, b, c}) != 3 or not all(x in flop_outputs for x in (a, b, c)):
+            flops = [flop_behind(x) for x in nets]
+            if None in flops or len(set(flops)) != 3:
                 problems.append(bit)
         if problems:
             print(f"{base}: bits {problems} are not three separate flops")
