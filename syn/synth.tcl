@@ -11,3 +11,4 @@ abc -liberty $lib
 opt_clean
 tee -o $out/synth_stat.txt stat -liberty $lib
 write_json $out/bz_top.json
+write_verilog -noattr $out/bz_top.v
