@@ -1,0 +1,1103 @@
+`timescale 1ns / 1ps
+
+module tb_slowctrl;
+  import bz_pkg::*;
+
+  localparam realtime ClkPeriod = 15.625;
+  localparam int unsigned WatchdogCycles = 40_000_000;
+  localparam int unsigned Seed = 1;
+  localparam logic [2:0] Strap = 3'b101;
+  localparam logic [6:0] TargetAddr = {I2cAddrBase, Strap};
+  localparam int unsigned ParamLast = ParamWords - 1;
+  localparam int unsigned CounterMax = (1 << CounterWidth) - 1;
+  localparam bz_cfg_t CfgReset = '{
+      run: 1'b0,
+      latency: 8'd64,
+      act_shift: 5'd8,
+      conv_shift: 5'd8,
+      dense_shift: 5'd10,
+      esum_shift: 4'd12,
+      align_len: 8'd4,
+      prbs_len: 16'd16,
+      period_len: 12'hFFF
+  };
+  localparam int unsigned Rates[3] = '{100, 400, 1000};
+  localparam logic [6:0] OtherAddrs[5] = '{7'h48, 7'h4C, 7'h4F, 7'h50, 7'h2D};
+
+  // clock, reset and watchdog
+  logic clk = 1'b0;
+  logic [2:0] rst_n = '0;
+  longint unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  always #(ClkPeriod / 2) clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: no result after %0d cycles", cycle);
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cycle, what);
+      if (errors > 20) $fatal(1, "too many errors");
+    end
+  endtask
+
+  task automatic wait_cycles(input int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // i2c bus, with a transport delay on each line into the target
+  logic scl_drive = 1'b1;
+  logic sda_drive = 1'b1;
+  logic scl_glitch = 1'b0;
+  logic sda_glitch = 1'b0;
+  logic sda_oe;
+  logic scl_line;
+  logic sda_line;
+  logic scl_target = 1'b1;
+  logic sda_target = 1'b1;
+  realtime scl_delay = 0.0;
+  realtime sda_delay = 0.0;
+
+  assign scl_line = scl_drive ^ scl_glitch;
+  assign sda_line = (sda_drive && !sda_oe) ^ sda_glitch;
+
+  initial
+    forever begin
+      @(scl_line);
+      fork
+        begin
+          automatic logic value = scl_line;
+          #(scl_delay) scl_target = value;
+        end
+      join_none
+    end
+
+  initial
+    forever begin
+      @(sda_line);
+      fork
+        begin
+          automatic logic value = sda_line;
+          #(sda_delay) sda_target = value;
+        end
+      join_none
+    end
+
+  // units under test
+  bz_reg_req_t reg_req;
+  bz_reg_rsp_t reg_rsp;
+  bz_cfg_t cfg;
+  bz_ws_req_t ws_req;
+  bz_ws_rsp_t ws_rsp;
+  bz_ws_status_t ws_status;
+  logic locked = 1'b0;
+  logic throttle = 1'b0;
+  logic training = 1'b0;
+  logic [CrossingWidth-1:0] snap_crossing = '0;
+  logic [PeriodWidth-1:0] snap_period = '0;
+  logic [NumCounters-1:0][CounterWidth-1:0] counters;
+  logic [NumSticky-1:0] sticky;
+  logic [NumSticky-1:0] sticky_clear;
+  logic clear_counters;
+  bz_events_t i2c_events;
+  bz_events_t regfile_events;
+  bz_events_t seu_events;
+  bz_events_t tb_events = '0;
+  bz_events_t events;
+
+  assign events = i2c_events | regfile_events | seu_events | tb_events;
+
+  bz_i2c_target u_i2c (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .scl_i(scl_target),
+      .sda_i(sda_target),
+      .i2c_addr_i(Strap),
+      .sda_oe_o(sda_oe),
+      .reg_req_o(reg_req),
+      .reg_rsp_i(reg_rsp),
+      .events_o(i2c_events)
+  );
+
+  bz_regfile u_regfile (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .reg_req_i(reg_req),
+      .reg_rsp_o(reg_rsp),
+      .cfg_o(cfg),
+      .ws_req_o(ws_req),
+      .ws_rsp_i(ws_rsp),
+      .ws_status_i(ws_status),
+      .locked_i(locked),
+      .throttle_i(throttle),
+      .training_i(training),
+      .snap_crossing_i(snap_crossing),
+      .snap_period_i(snap_period),
+      .counters_i(counters),
+      .sticky_i(sticky),
+      .clear_counters_o(clear_counters),
+      .sticky_clear_o(sticky_clear),
+      .events_o(regfile_events)
+  );
+
+  bz_seu_mgr u_seu (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .events_i(events),
+      .clear_counters_i(clear_counters),
+      .sticky_clear_i(sticky_clear),
+      .counters_o(counters),
+      .sticky_o(sticky),
+      .events_o(seu_events)
+  );
+
+  // weight store responder
+  typedef struct {
+    int unsigned addr;
+    logic [ParamDataWidth-1:0] data;
+  } load_t;
+
+  typedef struct {
+    longint unsigned due;
+    int unsigned addr;
+  } readback_t;
+
+  logic [ParamDataWidth-1:0] golden[GoldenWords];
+  bit golden_bad[GoldenWords];
+  load_t loads_seen[$];
+  readback_t readbacks[$];
+  longint unsigned busy_until = 0;
+  longint unsigned last_due = 0;
+  bit store_hold_busy = 1'b0;
+  bit store_bad_valid = 1'b0;
+  logic [ParamAddrWidth-1:0] store_bad_addr = '0;
+  int unsigned readback_requests = 0;
+
+  always_comb begin
+    ws_status.idle = !store_hold_busy && (cycle >= busy_until);
+    ws_status.bad_valid = store_bad_valid;
+    ws_status.bad_addr = store_bad_addr;
+  end
+
+  always @(posedge clk or negedge rst_n[0]) begin
+    if (!rst_n[0]) begin
+      ws_rsp <= '0;
+      readbacks.delete();
+    end else begin
+      ws_rsp <= '0;
+      if (readbacks.size() > 0 && readbacks[0].due <= cycle) begin
+        automatic readback_t rb = readbacks.pop_front();
+        ws_rsp.valid <= 1'b1;
+        ws_rsp.uncorrectable <= golden_bad[rb.addr];
+        ws_rsp.data <= golden[rb.addr];
+      end
+      if (ws_req.valid) begin
+        check(ws_req.addr <= ParamAddrWidth'(ParamLast), $sformatf(
+              "store request for address %0d", ws_req.addr));
+        if (ws_req.write) begin
+          golden[ws_req.addr] = ws_req.data;
+          golden_bad[ws_req.addr] = 1'b0;
+          loads_seen.push_back('{addr: ws_req.addr, data: ws_req.data});
+          busy_until = cycle + 20;
+        end else begin
+          automatic longint unsigned due = cycle + 2 + $urandom_range(0, 58);
+          if (due <= last_due) due = last_due + 1;
+          last_due = due;
+          readbacks.push_back('{due: due, addr: ws_req.addr});
+          readback_requests++;
+        end
+      end
+    end
+  end
+
+  // reference register model
+  typedef struct {
+    bit run_request;
+    bit run;
+    logic [7:0] latency;
+    logic [4:0] act_shift;
+    logic [4:0] conv_shift;
+    logic [4:0] dense_shift;
+    logic [3:0] esum_shift;
+    logic [7:0] align_len;
+    logic [15:0] prbs_len;
+    logic [11:0] period_len;
+    logic [11:0] param_addr;
+    logic [15:0] readback;
+    bit readback_uncorrectable;
+    bit readback_valid;
+    logic [7:0] staging;
+    logic [7:0] snapshot;
+    int unsigned counter[NumCounters];
+    logic [NumSticky-1:0] sticky;
+    logic [7:0] pointer;
+  } model_t;
+
+  model_t model;
+  logic [ParamDataWidth-1:0] golden_expect[GoldenWords];
+  bit golden_bad_expect[GoldenWords];
+  load_t loads_expected[$];
+
+  function automatic void model_reset();
+    model.run_request = 0;
+    model.run = 0;
+    model.latency = 64;
+    model.act_shift = 8;
+    model.conv_shift = 8;
+    model.dense_shift = 10;
+    model.esum_shift = 12;
+    model.align_len = 4;
+    model.prbs_len = 16;
+    model.period_len = 12'hFFF;
+    model.param_addr = 0;
+    model.readback = 0;
+    model.readback_uncorrectable = 0;
+    model.readback_valid = 0;
+    model.staging = 0;
+    model.snapshot = 0;
+    foreach (model.counter[i]) model.counter[i] = 0;
+    model.sticky  = '0;
+    model.pointer = 0;
+  endfunction
+
+  function automatic void model_count(input int unsigned index);
+    if (model.counter[index] < CounterMax) model.counter[index]++;
+  endfunction
+
+  function automatic void model_refuse(input bit latency);
+    model_count(13);
+    model.sticky[10] = 1'b1;
+    if (latency) model.sticky[11] = 1'b1;
+  endfunction
+
+  function automatic void model_readback();
+    if (model.param_addr <= ParamLast) begin
+      model.readback = golden_expect[model.param_addr];
+      model.readback_uncorrectable = golden_bad_expect[model.param_addr];
+    end else begin
+      model.readback = 0;
+      model.readback_uncorrectable = 0;
+    end
+    model.readback_valid = 1'b1;
+  endfunction
+
+  function automatic logic [7:0] model_next_pointer(input logic [7:0] pointer);
+    return (pointer == 8'h17) ? 8'h16 : pointer + 8'd1;
+  endfunction
+
+  function automatic logic [15:0] model_wide(input logic [7:0] base);
+    if (base >= 8'h20 && base < 8'h20 + 2 * NumCounters) return 16'(model.counter[(base-8'h20)/2]);
+    case (base)
+      8'h0E:   return model.prbs_len;
+      8'h10:   return 16'(model.period_len);
+      8'h14:   return 16'(model.param_addr);
+      8'h16:   return model.readback;
+      8'h1A:   return {store_bad_valid, 3'b000, store_bad_addr};
+      8'h1C:   return 16'(snap_crossing);
+      8'h1E:   return snap_period;
+      default: return 16'hxxxx;
+    endcase
+  endfunction
+
+  function automatic bit model_is_wide(input logic [7:0] addr);
+    logic [7:0] base = {addr[7:1], 1'b0};
+    if (base >= 8'h20 && base < 8'h20 + 2 * NumCounters) return 1;
+    return base inside {8'h0E, 8'h10, 8'h14, 8'h16, 8'h1A, 8'h1C, 8'h1E};
+  endfunction
+
+  function automatic logic [7:0] model_read(input logic [7:0] addr);
+    logic [7:0] value = 0;
+    if (model_is_wide(addr)) begin
+      if (addr[0]) begin
+        value = model.snapshot;
+      end else begin
+        logic [15:0] wide = model_wide(addr);
+        value = wide[7:0];
+        model.snapshot = wide[15:8];
+        if (addr == 8'h16) begin
+          model.param_addr++;
+          model_readback();
+        end
+      end
+      return value;
+    end
+    case (addr)
+      8'h00: value = 8'hB2;
+      8'h01: value = 8'h01;
+      8'h02: value = {7'b0, model.run_request};
+      8'h03:
+      value = {
+        2'b00,
+        !ws_status.idle,
+        training,
+        throttle,
+        model.run_request && !model.run,
+        model.run,
+        locked
+      };
+      8'h04: value = model.sticky[7:0];
+      8'h05: value = {2'b00, model.sticky[13:8]};
+      8'h08: value = model.latency;
+      8'h09: value = {3'b0, model.act_shift};
+      8'h0A: value = {3'b0, model.conv_shift};
+      8'h0B: value = {3'b0, model.dense_shift};
+      8'h0C: value = {4'b0, model.esum_shift};
+      8'h0D: value = model.align_len;
+      8'h18: value = {6'b0, model.readback_valid, model.readback_uncorrectable};
+      default: value = 0;
+    endcase
+    return value;
+  endfunction
+
+  function automatic void model_write(input logic [7:0] addr, input logic [7:0] data);
+    case (addr)
+      8'h02: begin
+        model.run_request = data[0];
+        if (!data[0]) model.run = 0;
+        else if (ws_status.idle) model.run = 1;
+      end
+      8'h04: model.sticky[7:0] &= ~data;
+      8'h05: model.sticky[13:8] &= ~data[5:0];
+      8'h08: begin
+        if (data < LatencyMin || data > LatencyMax) model_refuse(1);
+        else if (model.run) model_refuse(0);
+        else model.latency = data;
+      end
+      8'h09, 8'h0A, 8'h0B, 8'h0C, 8'h0D, 8'h0F, 8'h11: begin
+        if (model.run) begin
+          model_refuse(0);
+        end else begin
+          case (addr)
+            8'h09:   model.act_shift = data[4:0];
+            8'h0A:   model.conv_shift = data[4:0];
+            8'h0B:   model.dense_shift = data[4:0];
+            8'h0C:   model.esum_shift = data[3:0];
+            8'h0D:   model.align_len = data;
+            8'h0F:   model.prbs_len = {data, model.staging};
+            default: model.period_len = {data[3:0], model.staging};
+          endcase
+        end
+      end
+      8'h0E, 8'h10, 8'h14, 8'h16: model.staging = data;
+      8'h15: begin
+        model.param_addr = {data[3:0], model.staging};
+        model_readback();
+      end
+      8'h17: begin
+        if (!model.run && model.param_addr <= ParamLast) begin
+          loads_expected.push_back('{addr: model.param_addr, data: {data, model.staging}});
+          golden_expect[model.param_addr] = {data, model.staging};
+          golden_bad_expect[model.param_addr] = 1'b0;
+          model.param_addr++;
+        end else begin
+          model_refuse(0);
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // events injected by the testbench, mirrored into the model
+  function automatic void model_events(input bz_events_t e, input bit count);
+    logic [NumCounters-1:0] bits = e[NumCounters-1:0];
+    if (count) for (int i = 0; i < NumCounters; i++) if (bits[i]) model_count(i);
+    model.sticky[0] |= e.tmr_mismatch;
+    model.sticky[1] |= e.golden_corrected;
+    model.sticky[2] |= e.golden_uncorrectable;
+    model.sticky[3] |= e.buffer_corrected;
+    model.sticky[4] |= e.buffer_uncorrectable;
+    model.sticky[5] |= e.parity_hit;
+    model.sticky[6] |= e.suspect_frame;
+    model.sticky[7] |= e.fc_corrected;
+    model.sticky[8] |= e.fc_uncorrectable | e.fc_unassigned | e.fc_replaced | e.fc_prelock;
+    model.sticky[9] |= e.framing_error;
+    model.sticky[10] |= e.refused_write;
+    model.sticky[11] |= e.latency_refused;
+    model.sticky[12] |= e.dropped_accept;
+    model.sticky[13] |= e.lost_record;
+  endfunction
+
+  task automatic pulse_events(input bz_events_t e, input int unsigned n);
+    @(negedge clk);
+    tb_events = e;
+    repeat (n) @(negedge clk);
+    tb_events = '0;
+  endtask
+
+  // the model follows the events the units see, and the clear pulse, which must
+  // come from a CTRL write with CLEAR set
+  logic clear_requested;
+
+  always @(posedge clk) begin
+    clear_requested <= reg_req.valid && reg_req.write && reg_req.addr == RegCtrl && reg_req.wdata[1];
+    if (rst_n == 3'b111) begin
+      if (clear_counters) begin
+        check(clear_requested, "counter clear without a CTRL.CLEAR write");
+        foreach (model.counter[i]) model.counter[i] = 0;
+        model_events(tb_events, 1'b0);
+      end else begin
+        model_events(tb_events, 1'b1);
+      end
+    end
+  end
+
+  // i2c controller timing
+  realtime t_low;
+  realtime t_high;
+  realtime t_su_sta;
+  realtime t_hd_sta;
+  realtime t_su_sto;
+  realtime t_buf;
+  realtime t_hold;
+  bit glitches = 1'b0;
+  int unsigned glitch_count = 0;
+
+  task automatic set_rate(input int unsigned khz, input bit tight = 1'b0);
+    case (khz)
+      100: begin
+        t_low = 5000;
+        t_high = 5000;
+        t_su_sta = 4700;
+        t_hd_sta = 4000;
+        t_su_sto = 4000;
+        t_buf = 4700;
+      end
+      400: begin
+        t_low = 1300;
+        t_high = 1200;
+        t_su_sta = 600;
+        t_hd_sta = 600;
+        t_su_sto = 600;
+        t_buf = 1300;
+      end
+      default: begin
+        t_low = tight ? 740 : 500;
+        t_high = tight ? 260 : 500;
+        t_su_sta = 260;
+        t_hd_sta = 260;
+        t_su_sto = 260;
+        t_buf = 500;
+      end
+    endcase
+    t_hold = tight ? t_low - 50 : 0;
+  endtask
+
+  task automatic glitch(ref logic line, input realtime width);
+    line = 1'b1;
+    #(width);
+    line = 1'b0;
+    glitch_count++;
+  endtask
+
+  // Bits start just after SCL falls. A glitch sits in each half of the bit,
+  // clear of the data change and of the controller's own sampling instant.
+  task automatic i2c_bit(input logic value, output logic sampled);
+    realtime width;
+    #(t_hold);
+    sda_drive = value;
+    if (glitches && t_hold == 0) begin
+      #(t_low / 2);
+      width = realtime'($urandom_range(5, 49));
+      glitch(scl_glitch, width);
+      #(t_low / 2 - width);
+    end else begin
+      #(t_low - t_hold);
+    end
+    scl_drive = 1'b1;
+    if (glitches) begin
+      #(t_high / 4);
+      width = realtime'($urandom_range(5, 49));
+      if ($urandom_range(0, 1) == 0) glitch(sda_glitch, width);
+      else glitch(scl_glitch, width);
+      #(t_high / 4 - width);
+    end else begin
+      #(t_high / 2);
+    end
+    sampled = sda_line;
+    #(t_high / 2);
+    scl_drive = 1'b0;
+  endtask
+
+  task automatic i2c_start();
+    if (!scl_drive) begin
+      #(t_hold);
+      sda_drive = 1'b1;
+      #(t_low - t_hold);
+      scl_drive = 1'b1;
+      #(t_su_sta);
+    end else begin
+      #(t_buf);
+    end
+    sda_drive = 1'b0;
+    #(t_hd_sta);
+    scl_drive = 1'b0;
+  endtask
+
+  task automatic i2c_stop();
+    #(t_hold);
+    sda_drive = 1'b0;
+    #(t_low - t_hold);
+    scl_drive = 1'b1;
+    #(t_su_sto);
+    sda_drive = 1'b1;
+    #(t_buf);
+  endtask
+
+  task automatic i2c_write_byte(input logic [7:0] value, output bit ack);
+    logic sampled;
+    for (int i = 7; i >= 0; i--) i2c_bit(value[i], sampled);
+    i2c_bit(1'b1, sampled);
+    ack = !sampled;
+  endtask
+
+  task automatic i2c_read_byte(output logic [7:0] value, input bit ack);
+    logic sampled;
+    for (int i = 7; i >= 0; i--) begin
+      i2c_bit(1'b1, sampled);
+      value[i] = sampled;
+    end
+    i2c_bit(!ack, sampled);
+  endtask
+
+  // register transfers checked against the model
+  task automatic reg_write(input logic [7:0] pointer, input logic [7:0] data[$]);
+    bit ack;
+    i2c_start();
+    i2c_write_byte({TargetAddr, 1'b0}, ack);
+    check(ack, "address not acknowledged on write");
+    i2c_write_byte(pointer, ack);
+    check(ack, "pointer not acknowledged");
+    model.pointer = pointer;
+    foreach (data[i]) begin
+      i2c_write_byte(data[i], ack);
+      check(ack, $sformatf("write of 0x%02h not acknowledged", model.pointer));
+      model_write(model.pointer, data[i]);
+      model.pointer = model_next_pointer(model.pointer);
+    end
+    i2c_stop();
+  endtask
+
+  task automatic read_bytes(input int unsigned count, output logic [7:0] data[$]);
+    bit ack;
+    logic [7:0] value;
+    logic [7:0] expected;
+    data = {};
+    i2c_start();
+    i2c_write_byte({TargetAddr, 1'b1}, ack);
+    check(ack, "address not acknowledged on read");
+    for (int unsigned i = 0; i < count; i++) begin
+      i2c_read_byte(value, i + 1 < count);
+      expected = model_read(model.pointer);
+      check(value === expected, $sformatf(
+            "read 0x%02h gave 0x%02h, expected 0x%02h", model.pointer, value, expected));
+      model.pointer = model_next_pointer(model.pointer);
+      data.push_back(value);
+    end
+  endtask
+
+  // pointer write, repeated start, then reads
+  task automatic reg_read(input logic [7:0] pointer, input int unsigned count);
+    bit ack;
+    logic [7:0] data[$];
+    i2c_start();
+    i2c_write_byte({TargetAddr, 1'b0}, ack);
+    check(ack, "address not acknowledged on pointer write");
+    i2c_write_byte(pointer, ack);
+    check(ack, "pointer not acknowledged");
+    model.pointer = pointer;
+    read_bytes(count, data);
+    i2c_stop();
+  endtask
+
+  task automatic check_loads();
+    check(loads_seen.size() == loads_expected.size(), $sformatf(
+          "%0d loads seen, %0d expected", loads_seen.size(), loads_expected.size()));
+    while (loads_seen.size() > 0 && loads_expected.size() > 0) begin
+      automatic load_t seen = loads_seen.pop_front();
+      automatic load_t expected = loads_expected.pop_front();
+      check(seen.addr == expected.addr && seen.data == expected.data, $sformatf(
+            "load %0d:%04h, expected %0d:%04h", seen.addr, seen.data, expected.addr, expected.data
+            ));
+    end
+    loads_seen.delete();
+    loads_expected.delete();
+  endtask
+
+  task automatic check_all_registers();
+    reg_read(8'h00, 22);
+    reg_read(8'h18, 8'h46 - 8'h18);
+  endtask
+
+  // every writable register with random legal values, then read back
+  task automatic write_all_settings();
+    logic [7:0] data[$];
+    data = {
+      8'($urandom_range(LatencyMin, LatencyMax)),
+      8'($urandom),
+      8'($urandom),
+      8'($urandom),
+      8'($urandom),
+      8'($urandom),
+      8'($urandom),
+      8'($urandom),
+      8'($urandom),
+      8'($urandom),
+      8'($urandom),
+      8'($urandom),
+      8'($urandom_range(0, 255)),
+      8'($urandom_range(0, 9))
+    };
+    reg_write(8'h08, data);
+    check_all_registers();
+  endtask
+
+  task automatic reset_block(input int unsigned cycles);
+    rst_n = '0;
+    model_reset();
+    loads_seen.delete();
+    loads_expected.delete();
+    wait_cycles(cycles);
+    @(posedge clk);
+    #1 rst_n = '1;
+  endtask
+
+  // checks beside the transfers
+  always @(posedge clk) begin
+    if (rst_n != 3'b111) check(!sda_oe, "target drives sda in reset");
+  end
+
+  always @(negedge rst_n[0]) #1 check(!sda_oe, "sda released by reset");
+
+  logic ctrl_run_off;
+  always @(posedge clk) begin
+    ctrl_run_off <= reg_req.valid && reg_req.write && reg_req.addr == RegCtrl && !reg_req.wdata[0];
+    if (rst_n == 3'b111 && ctrl_run_off)
+      check(!cfg.run, "RUN=0 did not leave the run state at once");
+  end
+
+  // single upsets, one copy at a time, in the middle of a cycle
+  localparam int unsigned UpsetSites = 8;
+  localparam int unsigned RunBit = $bits(bz_cfg_t) - 1;
+  bit upset_armed = 1'b0;
+  int unsigned upsets = 0;
+  logic unit_mismatch;
+
+  assign unit_mismatch = i2c_events.tmr_mismatch || regfile_events.tmr_mismatch
+      || seu_events.tmr_mismatch;
+
+  task automatic upset(input int unsigned site);
+    @(negedge clk);
+    case (site)
+      0: u_regfile.u_cfg.g_copy[1].value_q[RunBit] ^= 1'b1;
+      1: u_regfile.u_param.g_copy[2].value_q[20] ^= 1'b1;
+      2: u_regfile.u_bus.g_copy[0].value_q[3] ^= 1'b1;
+      3: u_i2c.u_state.g_copy[2].value_q[12] ^= 1'b1;
+      4: u_i2c.u_state.g_copy[0].value_q[1] ^= 1'b1;
+      5: u_i2c.u_scl_filter.u_state.g_copy[1].value_q[0] ^= 1'b1;
+      6: u_seu.g_counter[CntParityHits].u_count.g_copy[0].value_q[0] ^= 1'b1;
+      default: u_seu.u_sticky.g_copy[2].value_q[StickyLost] ^= 1'b1;
+    endcase
+    upset_armed = 1'b1;
+    upsets++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n == 3'b111) begin
+      if (unit_mismatch != upset_armed) check(0, "tmr mismatch differs from the upsets injected");
+      if (upset_armed) begin
+        model.sticky[StickyTmr] = 1'b1;
+        if (!clear_counters) model_count(CntTmrCorrected);
+      end
+    end
+    upset_armed = 1'b0;
+  end
+
+  // a flag whose event is held high must not drop for a single cycle
+  bit sticky_held = 1'b0;
+  int unsigned sticky_clears_held = 0;
+
+  always @(negedge clk) begin
+    if (sticky_held) begin
+      if (!sticky[StickyGoldenCorrected]) check(0, "a clear beat a set of the same cycle");
+      if (sticky_clear[StickyGoldenCorrected]) sticky_clears_held++;
+    end
+  end
+
+  // test sequence
+  bit ack;
+  logic [7:0] bytes[$];
+  int unsigned clear_seen;
+
+  initial begin
+    void'($urandom(Seed));
+    for (int i = 0; i < GoldenWords; i++) begin
+      golden[i] = 16'($urandom);
+      golden_bad[i] = 1'b0;
+    end
+    golden_bad[100]  = 1'b1;
+    golden_bad[2372] = 1'b1;
+    for (int i = 0; i < GoldenWords; i++) begin
+      golden_expect[i] = golden[i];
+      golden_bad_expect[i] = golden_bad[i];
+    end
+    model_reset();
+    set_rate(1000);
+    locked = 1'b1;
+    throttle = 1'b0;
+    training = 1'b1;
+    snap_crossing = 12'hA5C;
+    snap_period = 16'hBEEF;
+    store_bad_valid = 1'b1;
+    store_bad_addr = 12'd100;
+
+    // start in the first cycle after reset
+    $display("test: start right after reset");
+    wait_cycles(5);
+    @(posedge clk);
+    #1 rst_n = '1;
+    #2 sda_drive = 1'b0;
+    #(t_hd_sta) scl_drive = 1'b0;
+    i2c_write_byte({TargetAddr, 1'b0}, ack);
+    check(ack, "first start after reset not answered");
+    i2c_write_byte(8'h0D, ack);
+    model.pointer = 8'h0D;
+    i2c_write_byte(8'h3C, ack);
+    check(ack, "write after first start not acknowledged");
+    model_write(8'h0D, 8'h3C);
+    i2c_stop();
+    check(cfg.align_len == 8'h3C, "ALIGN_LEN not written by the first transfer");
+
+    // reset values
+    $display("test: reset values");
+    reset_block(4);
+    wait_cycles(4);
+    set_rate(400);
+    reg_read(8'h00, 22);
+    reg_read(8'h18, 8'hFF - 8'h18 + 1 + 2);
+    reg_read(8'h16, 4);
+    check(readback_requests == 2, "PARAM_DATA reads did not start readbacks");
+    check(cfg == CfgReset, "cfg_o reset values");
+
+    // every register at every rate
+    foreach (Rates[k]) begin
+      $display("test: registers at %0d kHz", Rates[k]);
+      set_rate(Rates[k]);
+      write_all_settings();
+      reg_write(8'h00, {8'h11, 8'h22, 8'h00, 8'h33, 8'h00, 8'h00, 8'h44, 8'h55});
+      reg_write(8'h18, {8'h01, 8'h02, 8'h03, 8'h04, 8'h05, 8'h06, 8'h07, 8'h08, 8'h09});
+      reg_write(8'h46, {8'h01, 8'h02, 8'hFF});
+      check_all_registers();
+      check(
+          cfg.latency == model.latency && cfg.prbs_len == model.prbs_len &&
+            cfg.period_len == model.period_len && cfg.align_len == model.align_len &&
+            cfg.act_shift == model.act_shift && cfg.esum_shift == model.esum_shift,
+          "cfg_o differs from the written settings");
+    end
+    set_rate(1000, 1'b1);
+    $display("test: registers at 1000 kHz, minimum high time and setup");
+    write_all_settings();
+
+    // pointer wrap from 0xFF
+    set_rate(1000);
+    reg_read(8'hFE, 4);
+
+    // refusals
+    $display("test: refusals");
+    reg_write(8'h08, {8'd31});
+    reg_write(8'h08, {8'd251});
+    reg_write(8'h08, {8'd32});
+    check(cfg.latency == 8'd32, "LATENCY 32 refused");
+    reg_write(8'h08, {8'd250});
+    check(cfg.latency == 8'd250, "LATENCY 250 refused");
+    reg_read(8'h04, 2);
+    reg_read(8'h20 + 2 * 13, 2);
+    reg_write(8'h02, {8'h01});
+    wait_cycles(4);
+    check(cfg.run, "run state not entered with the store idle");
+    reg_write(8'h08, {8'd100, 8'd1, 8'd2, 8'd3, 8'd4, 8'd5, 8'd6, 8'd7, 8'd8, 8'd9});
+    reg_write(8'h08, {8'd31});
+    reg_write(8'h14, {8'd10, 8'd0, 8'h34, 8'h12});
+    check_loads();
+    check_all_registers();
+    reg_write(8'h02, {8'h00});
+    reg_write(8'h14, {8'(ParamWords), 8'(ParamWords >> 8), 8'h34, 8'h12});
+    reg_write(8'h14, {8'hFF, 8'h0F, 8'h34, 8'h12});
+    check_loads();
+    check_all_registers();
+
+    // wide registers through the snapshot
+    $display("test: snapshot");
+    reg_write(8'h02, {8'h02});
+    pulse_events('{fc_corrected: 1'b1, default: 1'b0}, 255);
+    reg_read(8'h20 + 2 * CntFcCorrected, 1);
+    pulse_events('{fc_corrected: 1'b1, default: 1'b0}, 1);
+    reg_read(8'h20 + 2 * CntFcCorrected + 1, 1);
+    reg_read(8'h20 + 2 * CntFcCorrected, 2);
+    reg_read(8'h1C, 1);
+    snap_crossing = 12'h3C1;
+    reg_read(8'h1D, 1);
+    reg_read(8'h1C, 4);
+    reg_write(8'h10, {8'h23});
+    check(cfg.period_len == model.period_len, "PERIOD_LEN changed by its low byte");
+    reg_write(8'h11, {8'h01});
+    check(cfg.period_len == 12'h123, "PERIOD_LEN not committed with its high byte");
+    reg_write(8'h0E, {8'h34, 8'h12});
+    check(cfg.prbs_len == 16'h1234, "PRBS_LEN not written");
+
+    // write one to clear
+    $display("test: sticky flags");
+    pulse_events(
+        '{
+            tmr_mismatch: 1'b1,
+            golden_corrected: 1'b1,
+            golden_uncorrectable: 1'b1,
+            buffer_corrected: 1'b1,
+            buffer_uncorrectable: 1'b1,
+            parity_hit: 1'b1,
+            suspect_frame: 1'b1,
+            fc_corrected: 1'b1,
+            framing_error: 1'b1,
+            dropped_accept: 1'b1,
+            lost_record: 1'b1,
+            default: 1'b0
+        },
+        1);
+    pulse_events('{fc_prelock: 1'b1, default: 1'b0}, 1);
+    pulse_events('{latency_refused: 1'b1, refused_write: 1'b1, default: 1'b0}, 1);
+    reg_read(8'h04, 2);
+    reg_write(8'h04, {8'h55, 8'h05});
+    reg_read(8'h04, 2);
+    @(negedge clk);
+    tb_events = '{golden_corrected: 1'b1, default: 1'b0};
+    wait_cycles(2);
+    sticky_held = 1'b1;
+    reg_write(8'h04, {8'hFF, 8'hFF});
+    sticky_held = 1'b0;
+    check(sticky_clears_held == 1, "write one to clear not seen while the flag was set");
+    @(negedge clk);
+    tb_events = '0;
+    reg_read(8'h04, 2);
+    reg_write(8'h04, {8'h02});
+    reg_read(8'h04, 2);
+
+    // saturation and clear
+    $display("test: counters saturate and clear");
+    pulse_events('{default: 1'b1}, CounterMax + 5);
+    reg_read(8'h20, 2 * NumCounters);
+    reg_write(8'h02, {8'h02});
+    reg_read(8'h20, 2 * NumCounters);
+
+    // a held counter below saturation, so a clear that lost to the event would show
+    pulse_events('{accept: 1'b1, default: 1'b0}, 10);
+    @(negedge clk);
+    tb_events  = '{accept: 1'b1, default: 1'b0};
+    clear_seen = 0;
+    fork
+      begin
+        do @(posedge clk); while (!clear_counters);
+        #1 check(counters[CntAccepts] == 0, "an event beat CTRL.CLEAR");
+        clear_seen = 1;
+      end
+    join_none
+    reg_write(8'h02, {8'h02});
+    wait_cycles(100);
+    @(negedge clk);
+    tb_events = '0;
+    check(clear_seen == 1, "CTRL.CLEAR pulse not seen");
+    reg_read(8'h20, 2 * NumCounters);
+
+    // run request waits for the weight store
+    $display("test: run request");
+    store_hold_busy = 1'b1;
+    reg_write(8'h02, {8'h01});
+    wait_cycles(50);
+    check(!cfg.run, "run state entered with the store busy");
+    reg_read(8'h02, 2);
+    store_hold_busy = 1'b0;
+    wait_cycles(4);
+    model.run = 1;
+    check(cfg.run, "run state not entered once the store went idle");
+    reg_read(8'h02, 2);
+    reg_write(8'h02, {8'h00});
+    reg_read(8'h02, 2);
+    store_hold_busy = 1'b1;
+    reg_write(8'h02, {8'h01});
+    reg_write(8'h02, {8'h00});
+    store_hold_busy = 1'b0;
+    wait_cycles(50);
+    check(!cfg.run, "cancelled run request still entered the run state");
+    reg_read(8'h02, 2);
+
+    // parameter streaming in one transfer
+    $display("test: parameter loads");
+    bytes = {8'd200, 8'd0};
+    for (int i = 0; i < 8; i++) bytes.push_back(8'($urandom));
+    for (int i = 0; i < 16; i++) bytes.push_back(8'($urandom));
+    reg_write(8'h14, bytes);
+    check_loads();
+    reg_read(8'h14, 2);
+    bytes = {8'(2369), 8'(2369 >> 8)};
+    for (int i = 0; i < 12; i++) bytes.push_back(8'($urandom));
+    reg_write(8'h14, bytes);
+    check_loads();
+    check_all_registers();
+
+    // readback streaming through the pointer wrap
+    $display("test: readback");
+    for (int start = 196; start < 2372; start += 1088) begin
+      i2c_start();
+      i2c_write_byte({TargetAddr, 1'b0}, ack);
+      i2c_write_byte(8'h14, ack);
+      model.pointer = 8'h14;
+      check(ack, "readback pointer not acknowledged");
+      i2c_write_byte(8'(start), ack);
+      check(ack, "PARAM_ADDR low byte not acknowledged");
+      model_write(8'h14, 8'(start));
+      model.pointer = 8'h15;
+      i2c_write_byte(8'(start >> 8), ack);
+      check(ack, "PARAM_ADDR high byte not acknowledged");
+      model_write(8'h15, 8'(start >> 8));
+      model.pointer = 8'h16;
+      read_bytes(24, bytes);
+      i2c_stop();
+    end
+    reg_write(8'h14, {8'd100, 8'd0});
+    reg_read(8'h18, 1);
+    reg_write(8'h14, {8'(2370), 8'(2370 >> 8)});
+    reg_read(8'h16, 10);
+    reg_read(8'h18, 1);
+
+    // zero hold time with skew at 1 Mbit/s
+    for (int k = 0; k < 3; k++) begin
+      scl_delay = (k == 1) ? ClkPeriod : 0.0;
+      sda_delay = (k == 2) ? ClkPeriod : 0.0;
+      $display("test: zero hold, scl delay %0.3f ns, sda delay %0.3f ns", scl_delay, sda_delay);
+      set_rate(1000);
+      write_all_settings();
+      reg_write(8'h14, {8'd0, 8'd4, 8'h11, 8'h22, 8'h33, 8'h44});
+      check_loads();
+      reg_write(8'h14, {8'd0, 8'd4});
+      reg_read(8'h16, 4);
+    end
+    scl_delay = 0.0;
+    sda_delay = 0.0;
+
+    // glitches under 50 ns
+    $display("test: glitches");
+    glitches = 1'b1;
+    foreach (Rates[k]) begin
+      set_rate(Rates[k]);
+      write_all_settings();
+      reg_write(8'h14, {8'd50, 8'd0, 8'h5A, 8'hA5});
+      check_loads();
+    end
+    glitches = 1'b0;
+    check(glitch_count > 1000, "too few glitches injected");
+
+    // upsets during transfers and on a state change
+    $display("test: upsets");
+    set_rate(1000);
+    fork
+      // counters move with the upsets, so they are read only afterwards
+      begin
+        reg_write(8'h08, {8'd200, 8'd1, 8'd2, 8'd3, 8'd4, 8'd5, 8'd6, 8'd7, 8'd8, 8'd9});
+        reg_read(8'h08, 14);
+        reg_write(8'h14, {8'd60, 8'd0, 8'h0F, 8'hF0, 8'h1E, 8'hE1});
+        check_loads();
+        reg_write(8'h14, {8'd60, 8'd0});
+        reg_read(8'h16, 4);
+      end
+      begin
+        for (int i = 0; i < 200; i++) begin
+          wait_cycles($urandom_range(20, 400));
+          upset(i % UpsetSites);
+        end
+      end
+    join
+    store_hold_busy = 1'b1;
+    reg_write(8'h02, {8'h01});
+    @(negedge clk);
+    store_hold_busy = 1'b0;
+    upset(0);
+    wait_cycles(4);
+    model.run = 1;
+    check(cfg.run, "run state lost to an upset on its entry");
+    wait_cycles(4);
+    upset(0);
+    wait_cycles(4);
+    check(cfg.run, "run state lost to an upset");
+    reg_write(8'h02, {8'h00});
+    check_all_registers();
+    check(upsets == 202, "upsets not all injected");
+
+    // other addresses
+    $display("test: other addresses");
+    set_rate(1000);
+    foreach (OtherAddrs[k]) begin
+      automatic logic [6:0] other = OtherAddrs[k];
+      i2c_start();
+      i2c_write_byte({other, 1'b0}, ack);
+      check(!ack, "other address acknowledged");
+      i2c_write_byte(8'h08, ack);
+      check(!ack, "pointer to other address acknowledged");
+      i2c_write_byte(8'd77, ack);
+      i2c_stop();
+      i2c_start();
+      i2c_write_byte({other, 1'b1}, ack);
+      check(!ack, "read of other address acknowledged");
+      i2c_stop();
+    end
+    check_all_registers();
+
+    // reset in mid-transfer
+    $display("test: reset in mid-transfer");
+    fork
+      begin
+        i2c_start();
+        i2c_write_byte({TargetAddr, 1'b0}, ack);
+        i2c_write_byte(8'h08, ack);
+        for (int i = 0; i < 6; i++) i2c_write_byte(8'd40 + 8'(i), ack);
+        i2c_stop();
+      end
+      begin
+        #(25 * 1000);
+        reset_block(3);
+      end
+    join
+    check_all_registers();
+    fork
+      begin
+        i2c_start();
+        i2c_write_byte({TargetAddr, 1'b0}, ack);
+        i2c_write_byte(8'h00, ack);
+        model.pointer = 8'h00;
+        i2c_start();
+        i2c_write_byte({TargetAddr, 1'b1}, ack);
+        for (int i = 0; i < 40; i++) i2c_read_byte(bytes[0], 1'b1);
+        i2c_read_byte(bytes[0], 1'b0);
+        i2c_stop();
+      end
+      begin
+        #(40 * 1000);
+        @(posedge clk iff sda_oe);
+        #3;
+        reset_block(2);
+      end
+    join
+    check_all_registers();
+    write_all_settings();
+
+    wait_cycles(10);
+    $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycle);
+    if (errors == 0 && checks > 1000) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED");
+    $finish;
+  end
+
+endmodule

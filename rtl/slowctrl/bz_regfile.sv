@@ -1,0 +1,447 @@
+module bz_regfile
+  import bz_pkg::*;
+#(
+    parameter type reg_req_t = bz_reg_req_t,
+    parameter type reg_rsp_t = bz_reg_rsp_t,
+    parameter type ws_req_t = bz_ws_req_t,
+    parameter type ws_rsp_t = bz_ws_rsp_t,
+    parameter type ws_status_t = bz_ws_status_t
+) (
+    input  logic                                             clk_i,
+    input  logic       [              2:0]                   rst_ni,
+    input  reg_req_t                                         reg_req_i,
+    output reg_rsp_t                                         reg_rsp_o,
+    output bz_cfg_t                                          cfg_o,
+    output ws_req_t                                          ws_req_o,
+    input  ws_rsp_t                                          ws_rsp_i,
+    input  ws_status_t                                       ws_status_i,
+    input  logic                                             locked_i,
+    input  logic                                             throttle_i,
+    input  logic                                             training_i,
+    input  logic       [CrossingWidth-1:0]                   snap_crossing_i,
+    input  logic       [  PeriodWidth-1:0]                   snap_period_i,
+    input  logic       [  NumCounters-1:0][CounterWidth-1:0] counters_i,
+    input  logic       [    NumSticky-1:0]                   sticky_i,
+    output logic                                             clear_counters_o,
+    output logic       [    NumSticky-1:0]                   sticky_clear_o,
+    output bz_events_t                                       events_o
+);
+
+  localparam int unsigned WideWidth = 2 * RegDataWidth;
+  localparam logic [ParamAddrWidth-1:0] ParamLastAddr = ParamAddrWidth'(ParamWords - 1);
+  localparam logic [RegAddrWidth-1:0] RegCounterLast =
+      RegCounterBase + RegAddrWidth'(2 * NumCounters - 1);
+  localparam int unsigned CtrlRunBit = 0;
+  localparam int unsigned CtrlClearBit = 1;
+  localparam int unsigned BadAddrValidBit = 15;
+  localparam int unsigned OutstandingWidth = 2;
+  localparam int unsigned CounterIndexWidth = $clog2(NumCounters);
+
+  typedef logic [RegDataWidth-1:0] reg_byte_t;
+  typedef logic [WideWidth-1:0] reg_wide_t;
+
+  // settings and state
+  localparam bz_cfg_t CfgReset = '{
+      run: 1'b0,
+      latency: LatencyReset,
+      act_shift: ActShiftReset,
+      conv_shift: ConvShiftReset,
+      dense_shift: DenseShiftReset,
+      esum_shift: EsumShiftReset,
+      align_len: AlignLenReset,
+      prbs_len: PrbsLenReset,
+      period_len: PeriodLenReset
+  };
+
+  // parameter address and readback register
+  typedef struct packed {
+    logic [ParamAddrWidth-1:0] addr;
+    logic [ParamDataWidth-1:0] readback;
+    logic readback_uncorrectable;
+    logic readback_valid;
+    logic readback_expected;
+    logic [OutstandingWidth-1:0] outstanding;
+  } param_state_t;
+
+  // bus side: staging, snapshot and output pulses
+  typedef struct packed {
+    logic run_request;
+    reg_byte_t staging;
+    reg_byte_t snapshot;
+    reg_rsp_t rsp;
+    ws_req_t ws_req;
+    logic clear_counters;
+    logic [NumSticky-1:0] sticky_clear;
+    logic refused;
+    logic latency_refused;
+  } bus_state_t;
+
+  logic rst_n;
+  bz_cfg_t cfg_q;
+  bz_cfg_t cfg_d;
+  param_state_t param_q;
+  param_state_t param_d;
+  bus_state_t bus_q;
+  bus_state_t bus_d;
+  logic cfg_mismatch;
+  logic param_mismatch;
+  logic bus_mismatch;
+
+  bz_rst_vote u_rst_vote (
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // request decode
+  logic write_valid;
+  logic read_valid;
+  logic [RegAddrWidth-1:0] addr;
+  reg_byte_t wdata;
+  logic is_counter;
+  logic [CounterIndexWidth-1:0] counter_index;
+  logic [RegAddrWidth-1:0] wide_base;
+
+  assign write_valid = reg_req_i.valid && reg_req_i.write;
+  assign read_valid = reg_req_i.valid && !reg_req_i.write;
+  assign addr = reg_req_i.addr;
+  assign wdata = reg_req_i.wdata;
+  assign is_counter = (addr >= RegCounterBase) && (addr <= RegCounterLast);
+  assign counter_index = CounterIndexWidth'((addr - RegCounterBase) >> 1);
+  assign wide_base = {addr[RegAddrWidth-1:1], 1'b0};
+
+  // wide register values, read through the snapshot
+  logic wide_read;
+  reg_wide_t wide_value;
+
+  always_comb begin
+    wide_read  = 1'b1;
+    wide_value = '0;
+    if (is_counter) begin
+      wide_value = counters_i[counter_index];
+    end else begin
+      case (wide_base)
+        RegPrbsLen: wide_value = cfg_q.prbs_len;
+        RegPeriodLen: wide_value = WideWidth'(cfg_q.period_len);
+        RegParamAddr: wide_value = WideWidth'(param_q.addr);
+        RegParamData: wide_value = param_q.readback;
+        RegBadAddr: begin
+          wide_value = WideWidth'(ws_status_i.bad_addr);
+          wide_value[BadAddrValidBit] = ws_status_i.bad_valid;
+        end
+        RegSnapCrossing: wide_value = WideWidth'(snap_crossing_i);
+        RegSnapPeriod: wide_value = snap_period_i;
+        default: wide_read = 1'b0;
+      endcase
+    end
+  end
+
+  // byte read mux
+  reg_byte_t read_data;
+
+  always_comb begin
+    read_data = '0;
+    if (wide_read) begin
+      read_data = addr[0] ? bus_q.snapshot : wide_value[RegDataWidth-1:0];
+    end else begin
+      case (addr)
+        RegId: read_data = IdValue;
+        RegVersion: read_data = VersionValue;
+        RegCtrl: read_data[CtrlRunBit] = bus_q.run_request;
+        RegStatus:
+        read_data = RegDataWidth'({
+          !ws_status_i.idle,
+          training_i,
+          throttle_i,
+          bus_q.run_request && !cfg_q.run,
+          cfg_q.run,
+          locked_i
+        });
+        RegSticky0: read_data = sticky_i[RegDataWidth-1:0];
+        RegSticky1: read_data = RegDataWidth'(sticky_i[NumSticky-1:RegDataWidth]);
+        RegLatency: read_data = cfg_q.latency;
+        RegActShift: read_data = RegDataWidth'(cfg_q.act_shift);
+        RegConvShift: read_data = RegDataWidth'(cfg_q.conv_shift);
+        RegDenseShift: read_data = RegDataWidth'(cfg_q.dense_shift);
+        RegEsumShift: read_data = RegDataWidth'(cfg_q.esum_shift);
+        RegAlignLen: read_data = cfg_q.align_len;
+        RegParamStatus:
+        read_data = RegDataWidth'({param_q.readback_valid, param_q.readback_uncorrectable});
+        default: ;
+      endcase
+    end
+  end
+
+  // next state
+  logic setting_write;
+  logic latency_in_range;
+  logic readback_start;
+  logic [ParamAddrWidth-1:0] readback_addr;
+  logic load_start;
+  logic response_taken;
+
+  assign latency_in_range = (wdata >= RegDataWidth'(LatencyMin))
+      && (wdata <= RegDataWidth'(LatencyMax));
+  assign response_taken = ws_rsp_i.valid && (param_q.outstanding != '0);
+
+  always_comb begin
+    cfg_d = cfg_q;
+    param_d = param_q;
+    bus_d = bus_q;
+    bus_d.rsp = '0;
+    bus_d.ws_req = '0;
+    bus_d.clear_counters = 1'b0;
+    bus_d.sticky_clear = '0;
+    bus_d.refused = 1'b0;
+    bus_d.latency_refused = 1'b0;
+    setting_write = 1'b0;
+    readback_start = 1'b0;
+    readback_addr = param_q.addr;
+    load_start = 1'b0;
+
+    // register reads
+    if (read_valid) begin
+      bus_d.rsp.valid = 1'b1;
+      bus_d.rsp.rdata = read_data;
+      if (wide_read && !addr[0]) begin
+        bus_d.snapshot = wide_value[WideWidth-1:RegDataWidth];
+      end
+      if (addr == RegParamData) begin
+        param_d.addr   = param_q.addr + ParamAddrWidth'(1);
+        readback_start = 1'b1;
+        readback_addr  = param_d.addr;
+      end
+    end
+
+    // register writes
+    if (write_valid) begin
+      case (addr)
+        RegCtrl: begin
+          bus_d.run_request = wdata[CtrlRunBit];
+          bus_d.clear_counters = wdata[CtrlClearBit];
+          if (!wdata[CtrlRunBit]) begin
+            cfg_d.run = 1'b0;
+          end
+        end
+
+        RegSticky0: bus_d.sticky_clear[RegDataWidth-1:0] = wdata;
+        RegSticky1:
+        bus_d.sticky_clear[NumSticky-1:RegDataWidth] = wdata[NumSticky-RegDataWidth-1:0];
+
+        RegLatency: begin
+          setting_write = 1'b1;
+          if (!latency_in_range) begin
+            bus_d.latency_refused = 1'b1;
+          end else if (!cfg_q.run) begin
+            cfg_d.latency = wdata;
+          end
+        end
+
+        RegActShift: begin
+          setting_write = 1'b1;
+          if (!cfg_q.run) cfg_d.act_shift = wdata[ShiftWidth-1:0];
+        end
+
+        RegConvShift: begin
+          setting_write = 1'b1;
+          if (!cfg_q.run) cfg_d.conv_shift = wdata[ShiftWidth-1:0];
+        end
+
+        RegDenseShift: begin
+          setting_write = 1'b1;
+          if (!cfg_q.run) cfg_d.dense_shift = wdata[ShiftWidth-1:0];
+        end
+
+        RegEsumShift: begin
+          setting_write = 1'b1;
+          if (!cfg_q.run) cfg_d.esum_shift = wdata[EsumShiftWidth-1:0];
+        end
+
+        RegAlignLen: begin
+          setting_write = 1'b1;
+          if (!cfg_q.run) cfg_d.align_len = wdata;
+        end
+
+        RegPrbsLen, RegPeriodLen, RegParamAddr, RegParamData: bus_d.staging = wdata;
+
+        RegPrbsLen + RegAddrWidth'(1): begin
+          setting_write = 1'b1;
+          if (!cfg_q.run) cfg_d.prbs_len = {wdata, bus_q.staging};
+        end
+
+        RegPeriodLen + RegAddrWidth'(1): begin
+          setting_write = 1'b1;
+          if (!cfg_q.run) cfg_d.period_len = CrossingWidth'({wdata, bus_q.staging});
+        end
+
+        RegParamAddr + RegAddrWidth'(1): begin
+          param_d.addr   = ParamAddrWidth'({wdata, bus_q.staging});
+          readback_start = 1'b1;
+          readback_addr  = param_d.addr;
+        end
+
+        // a refused load leaves PARAM_ADDR where it was
+        RegParamData + RegAddrWidth'(1): begin
+          if (!cfg_q.run && (param_q.addr <= ParamLastAddr)) begin
+            load_start   = 1'b1;
+            param_d.addr = param_q.addr + ParamAddrWidth'(1);
+          end else begin
+            bus_d.refused = 1'b1;
+          end
+        end
+
+        default: ;
+      endcase
+
+      if (setting_write && cfg_q.run) begin
+        bus_d.refused = 1'b1;
+      end
+      if (bus_d.latency_refused) begin
+        bus_d.refused = 1'b1;
+      end
+    end
+
+    // weight store requests
+    if (load_start) begin
+      bus_d.ws_req.valid = 1'b1;
+      bus_d.ws_req.write = 1'b1;
+      bus_d.ws_req.addr  = param_q.addr;
+      bus_d.ws_req.data  = {wdata, bus_q.staging};
+    end
+
+    // Addresses past the model read back as zero without a store request. The
+    // outstanding count lets the answers to superseded readbacks drain unseen.
+    if (response_taken) begin
+      param_d.outstanding = param_q.outstanding - OutstandingWidth'(1);
+      if (param_q.outstanding == OutstandingWidth'(1) && param_q.readback_expected) begin
+        param_d.readback = ws_rsp_i.data;
+        param_d.readback_uncorrectable = ws_rsp_i.uncorrectable;
+        param_d.readback_valid = 1'b1;
+      end
+    end
+
+    if (readback_start) begin
+      if (readback_addr <= ParamLastAddr) begin
+        bus_d.ws_req.valid = 1'b1;
+        bus_d.ws_req.addr = readback_addr;
+        param_d.readback_expected = 1'b1;
+        param_d.readback_valid = 1'b0;
+        if (param_d.outstanding != '1) begin
+          param_d.outstanding = param_d.outstanding + OutstandingWidth'(1);
+        end
+      end else begin
+        param_d.readback_expected = 1'b0;
+        param_d.readback = '0;
+        param_d.readback_uncorrectable = 1'b0;
+        param_d.readback_valid = 1'b1;
+      end
+    end
+
+    // run state entry once the weight store has nothing queued
+    if (bus_q.run_request && !cfg_q.run && ws_status_i.idle) begin
+      cfg_d.run = 1'b1;
+    end
+  end
+
+  bz_tmr_reg #(
+      .T(bz_cfg_t),
+      .ResetValue(CfgReset)
+  ) u_cfg (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i(cfg_d),
+      .q_o(cfg_q),
+      .mismatch_o(cfg_mismatch)
+  );
+
+  bz_tmr_reg #(
+      .T(param_state_t),
+      .ResetValue(param_state_t'('0))
+  ) u_param (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i(param_d),
+      .q_o(param_q),
+      .mismatch_o(param_mismatch)
+  );
+
+  bz_tmr_reg #(
+      .T(bus_state_t),
+      .ResetValue(bus_state_t'('0))
+  ) u_bus (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i(bus_d),
+      .q_o(bus_q),
+      .mismatch_o(bus_mismatch)
+  );
+
+  // outputs
+  assign cfg_o = cfg_q;
+  assign reg_rsp_o = bus_q.rsp;
+  assign ws_req_o = bus_q.ws_req;
+  assign clear_counters_o = bus_q.clear_counters;
+  assign sticky_clear_o = bus_q.sticky_clear;
+
+  always_comb begin
+    events_o = '0;
+    events_o.tmr_mismatch = cfg_mismatch || param_mismatch || bus_mismatch;
+    events_o.refused_write = bus_q.refused;
+    events_o.latency_refused = bus_q.latency_refused;
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  response_next_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_n) reg_rsp_o.valid == $past(
+      reg_req_i.valid && !reg_req_i.write
+  ));
+
+  latency_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      cfg_o.latency >= LatencyWidth'(LatencyMin) && cfg_o.latency <= LatencyWidth'(LatencyMax));
+
+  settings_frozen_in_run :
+  assert property (@(posedge clk_i) disable iff (!rst_n) cfg_o.run && $past(
+      cfg_o.run
+  ) |-> $stable(
+      {
+        cfg_o.latency,
+        cfg_o.act_shift,
+        cfg_o.conv_shift,
+        cfg_o.dense_shift,
+        cfg_o.esum_shift,
+        cfg_o.align_len,
+        cfg_o.prbs_len,
+        cfg_o.period_len
+      }
+  ));
+
+  run_entered_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_n) $rose(
+      cfg_o.run
+  ) |-> $past(
+      ws_status_i.idle && bus_q.run_request
+  ));
+
+  loads_only_in_configuration :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      ws_req_o.valid && ws_req_o.write |-> !$past(
+      cfg_o.run
+  ) && ws_req_o.addr <= ParamLastAddr);
+
+  readbacks_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      ws_req_o.valid && !ws_req_o.write |-> ws_req_o.addr <= ParamLastAddr);
+
+  outstanding_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_n) param_q.outstanding != '1);
+
+  latency_refusal_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      events_o.latency_refused |-> events_o.refused_write);
+`endif
+
+endmodule

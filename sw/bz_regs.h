@@ -1,0 +1,176 @@
+#ifndef BZ_REGS_H
+#define BZ_REGS_H
+
+/* i2c target address, low three bits strapped on i2c_addr_i */
+#define BZ_I2C_ADDR_BASE 0x48u
+#define BZ_I2C_ADDR(strap) (BZ_I2C_ADDR_BASE | ((strap) & 0x7u))
+
+/* register addresses, wide registers take two, low byte first */
+#define BZ_REG_ID 0x00u
+#define BZ_REG_VERSION 0x01u
+#define BZ_REG_CTRL 0x02u
+#define BZ_REG_STATUS 0x03u
+#define BZ_REG_STICKY0 0x04u
+#define BZ_REG_STICKY1 0x05u
+#define BZ_REG_LATENCY 0x08u
+#define BZ_REG_ACT_SHIFT 0x09u
+#define BZ_REG_CONV_SHIFT 0x0Au
+#define BZ_REG_DENSE_SHIFT 0x0Bu
+#define BZ_REG_ESUM_SHIFT 0x0Cu
+#define BZ_REG_ALIGN_LEN 0x0Du
+#define BZ_REG_PRBS_LEN 0x0Eu
+#define BZ_REG_PERIOD_LEN 0x10u
+#define BZ_REG_PARAM_ADDR 0x14u
+#define BZ_REG_PARAM_DATA 0x16u
+#define BZ_REG_PARAM_STATUS 0x18u
+#define BZ_REG_BAD_ADDR 0x1Au
+#define BZ_REG_SNAP_CROSSING 0x1Cu
+#define BZ_REG_SNAP_PERIOD 0x1Eu
+#define BZ_REG_COUNTER_BASE 0x20u
+#define BZ_REG_COUNTER(i) (BZ_REG_COUNTER_BASE + 2u * (i))
+
+/* identification values */
+#define BZ_ID_VALUE 0xB2u
+#define BZ_VERSION_VALUE 0x01u
+
+/* reset values */
+#define BZ_CTRL_RESET 0x00u
+#define BZ_LATENCY_RESET 64u
+#define BZ_ACT_SHIFT_RESET 8u
+#define BZ_CONV_SHIFT_RESET 8u
+#define BZ_DENSE_SHIFT_RESET 10u
+#define BZ_ESUM_SHIFT_RESET 12u
+#define BZ_ALIGN_LEN_RESET 4u
+#define BZ_PRBS_LEN_RESET 16u
+#define BZ_PERIOD_LEN_RESET 0xFFFu
+
+/* CTRL */
+#define BZ_CTRL_RUN_SHIFT 0u
+#define BZ_CTRL_RUN_MASK 0x01u
+#define BZ_CTRL_CLEAR_SHIFT 1u
+#define BZ_CTRL_CLEAR_MASK 0x02u
+
+/* STATUS */
+#define BZ_STATUS_LOCKED_SHIFT 0u
+#define BZ_STATUS_LOCKED_MASK 0x01u
+#define BZ_STATUS_RUN_SHIFT 1u
+#define BZ_STATUS_RUN_MASK 0x02u
+#define BZ_STATUS_PENDING_SHIFT 2u
+#define BZ_STATUS_PENDING_MASK 0x04u
+#define BZ_STATUS_THROTTLE_SHIFT 3u
+#define BZ_STATUS_THROTTLE_MASK 0x08u
+#define BZ_STATUS_TRAINING_SHIFT 4u
+#define BZ_STATUS_TRAINING_MASK 0x10u
+#define BZ_STATUS_STORE_BUSY_SHIFT 5u
+#define BZ_STATUS_STORE_BUSY_MASK 0x20u
+
+/* sticky flags, bit n of the 14-bit value STICKY1:STICKY0 */
+#define BZ_STICKY_TMR 0u
+#define BZ_STICKY_GOLDEN_CORRECTED 1u
+#define BZ_STICKY_GOLDEN_UNCORRECTABLE 2u
+#define BZ_STICKY_BUFFER_CORRECTED 3u
+#define BZ_STICKY_BUFFER_UNCORRECTABLE 4u
+#define BZ_STICKY_PARITY 5u
+#define BZ_STICKY_SUSPECT 6u
+#define BZ_STICKY_FC_CORRECTED 7u
+#define BZ_STICKY_FC_ERROR 8u
+#define BZ_STICKY_FRAMING 9u
+#define BZ_STICKY_REFUSED 10u
+#define BZ_STICKY_LATENCY_REFUSED 11u
+#define BZ_STICKY_DROP 12u
+#define BZ_STICKY_LOST 13u
+#define BZ_STICKY0_MASK 0xFFu
+#define BZ_STICKY1_MASK 0x3Fu
+
+/* settings */
+#define BZ_LATENCY_MIN 32u
+#define BZ_LATENCY_MAX 250u
+#define BZ_ACT_SHIFT_MASK 0x1Fu
+#define BZ_CONV_SHIFT_MASK 0x1Fu
+#define BZ_DENSE_SHIFT_MASK 0x1Fu
+#define BZ_ESUM_SHIFT_MASK 0x0Fu
+#define BZ_ALIGN_LEN_MASK 0xFFu
+#define BZ_PRBS_LEN_MASK 0xFFFFu
+#define BZ_PERIOD_LEN_MASK 0x0FFFu
+
+/* parameter load and readback */
+#define BZ_PARAM_ADDR_MASK 0x0FFFu
+#define BZ_PARAM_DATA_MASK 0xFFFFu
+#define BZ_PARAM_STATUS_UNCORRECTABLE_SHIFT 0u
+#define BZ_PARAM_STATUS_UNCORRECTABLE_MASK 0x01u
+#define BZ_PARAM_STATUS_VALID_SHIFT 1u
+#define BZ_PARAM_STATUS_VALID_MASK 0x02u
+#define BZ_BAD_ADDR_ADDR_SHIFT 0u
+#define BZ_BAD_ADDR_ADDR_MASK 0x0FFFu
+#define BZ_BAD_ADDR_VALID_SHIFT 15u
+#define BZ_BAD_ADDR_VALID_MASK 0x8000u
+
+/* timing snapshot */
+#define BZ_SNAP_CROSSING_MASK 0x0FFFu
+#define BZ_SNAP_PERIOD_MASK 0xFFFFu
+
+/* event counters, 16 bits, saturating */
+#define BZ_COUNTER_TMR_CORRECTED 0u
+#define BZ_COUNTER_GOLDEN_CORRECTED 1u
+#define BZ_COUNTER_GOLDEN_UNCORRECTABLE 2u
+#define BZ_COUNTER_BUFFER_CORRECTED 3u
+#define BZ_COUNTER_BUFFER_UNCORRECTABLE 4u
+#define BZ_COUNTER_PARITY_HITS 5u
+#define BZ_COUNTER_SUSPECT_FRAMES 6u
+#define BZ_COUNTER_FC_CORRECTED 7u
+#define BZ_COUNTER_FC_UNCORRECTABLE 8u
+#define BZ_COUNTER_FC_UNASSIGNED 9u
+#define BZ_COUNTER_FC_REPLACED 10u
+#define BZ_COUNTER_FC_PRELOCK 11u
+#define BZ_COUNTER_FRAMING_ERRORS 12u
+#define BZ_COUNTER_REFUSED_WRITES 13u
+#define BZ_COUNTER_DROPPED_ACCEPTS 14u
+#define BZ_COUNTER_LOST_RECORDS 15u
+#define BZ_COUNTER_LINK_RESETS 16u
+#define BZ_COUNTER_TRAINING_FRAMES 17u
+#define BZ_COUNTER_ACCEPTS 18u
+#define BZ_NUM_COUNTERS 19u
+#define BZ_COUNTER_MAX 0xFFFFu
+
+/* parameter address map, 16-bit words */
+#define BZ_PARAM_PED_BASE 0u
+#define BZ_PARAM_GAIN_BASE 64u
+#define BZ_PARAM_ZS_BASE 128u
+#define BZ_PARAM_SCALE 192u
+#define BZ_PARAM_CW_BASE 193u
+#define BZ_PARAM_CB_BASE 265u
+#define BZ_PARAM_DW_BASE 273u
+#define BZ_PARAM_DB_BASE 2321u
+#define BZ_PARAM_MEAN_BASE 2337u
+#define BZ_PARAM_IV_BASE 2353u
+#define BZ_PARAM_THR_BASE 2369u
+#define BZ_PARAM_WORDS 2373u
+#define BZ_PARAM_LAST 2372u
+
+#define BZ_PARAM_PED(c) (BZ_PARAM_PED_BASE + (c))
+#define BZ_PARAM_GAIN(c) (BZ_PARAM_GAIN_BASE + (c))
+#define BZ_PARAM_ZS(c) (BZ_PARAM_ZS_BASE + (c))
+#define BZ_PARAM_CW(f, u, v) (BZ_PARAM_CW_BASE + 9u * (f) + 3u * (u) + (v))
+#define BZ_PARAM_CB(f) (BZ_PARAM_CB_BASE + (f))
+#define BZ_PARAM_DW(k, n) (BZ_PARAM_DW_BASE + 128u * (k) + (n))
+#define BZ_PARAM_DB(k) (BZ_PARAM_DB_BASE + (k))
+#define BZ_PARAM_MEAN(k) (BZ_PARAM_MEAN_BASE + (k))
+#define BZ_PARAM_IV(k) (BZ_PARAM_IV_BASE + (k))
+#define BZ_PARAM_THR_LOW(t) (BZ_PARAM_THR_BASE + 2u * (t))
+#define BZ_PARAM_THR_HIGH(t) (BZ_PARAM_THR_BASE + 2u * (t) + 1u)
+
+/* used width of each word, the upper bits are stored but not used */
+#define BZ_PARAM_PED_WIDTH 12u
+#define BZ_PARAM_GAIN_WIDTH 10u
+#define BZ_PARAM_ZS_WIDTH 16u
+#define BZ_PARAM_SCALE_WIDTH 8u
+#define BZ_PARAM_CW_WIDTH 8u
+#define BZ_PARAM_CB_WIDTH 16u
+#define BZ_PARAM_DW_WIDTH 8u
+#define BZ_PARAM_DB_WIDTH 16u
+#define BZ_PARAM_MEAN_WIDTH 6u
+#define BZ_PARAM_IV_WIDTH 8u
+#define BZ_PARAM_THR_LOW_WIDTH 16u
+#define BZ_PARAM_THR_HIGH_WIDTH 8u
+
+#endif
