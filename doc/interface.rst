@@ -450,7 +450,10 @@ the high byte of PARAM_DATA returns it to the low byte.
 Registers wider than 8 bits occupy two addresses, low byte first. Writing the low
 byte stages it, and writing the high byte writes the whole register. Reading the low
 byte latches the whole register into a snapshot, from which the high byte is then
-read. Unmapped addresses read as 0 and ignore writes.
+read. One staging byte and one snapshot serve all wide registers, so a high byte
+must follow its own low byte. A refused wide write is counted once, at its high
+byte. Unmapped addresses read as 0 and ignore writes. CTRL bit 0 reads back the
+RUN request, and STATUS bit 1 shows the state.
 
 Register map
 ~~~~~~~~~~~~
