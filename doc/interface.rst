@@ -296,8 +296,9 @@ a readback of that address into the readback register. Reading the low byte of
 PARAM_DATA latches the readback register into the read snapshot, increments
 PARAM_ADDR and starts the readback of the new address. Reading the high byte returns
 the snapshot's high byte. The readback returns the corrected golden word, and
-PARAM_STATUS shows whether it was uncorrectable. A readback completes within 64
-cycles, well inside one I2C byte. Readback is allowed in both states.
+PARAM_STATUS shows whether it was uncorrectable. A readback of an address above
+2,372 returns 0. A readback completes within 64 cycles, well inside one I2C byte.
+Readback is allowed in both states.
 
 After the high byte of PARAM_DATA, whether written or read, the register pointer
 returns to the low byte, so a single I2C transfer can stream any number of words.
