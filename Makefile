@@ -58,10 +58,12 @@ top-%:
 		status=$$?; tail -5 $*.log; \
 		[ $$status -eq 0 ] && grep -q '^TEST PASSED' $*.log
 
-TEST_TARGETS := $(UNIT_TESTS:%=unit-%) $(if $(TOP_TESTS),top-build) $(TOP_TESTS:%=top-%)
+PARALLEL ?= 4
+BUILD_TARGETS := $(UNIT_TESTS:%=unit-%) $(if $(TOP_TESTS),top-build)
+TEST_TARGETS := $(BUILD_TARGETS) -- $(TOP_TESTS:%=top-%)
 
 test:
-	BUILD=$(BUILD) SEED=$(SEED) scripts/run_tests.sh $(TEST_TARGETS)
+	BUILD=$(BUILD) SEED=$(SEED) PARALLEL=$(PARALLEL) scripts/run_tests.sh $(TEST_TARGETS)
 
 # full-size synthesis and the check that every triplicated bit is three flops
 synth:
@@ -94,8 +96,8 @@ formal-%:
 # everything the per-landing check runs, with one closing count
 ci:
 	@rm -rf $(BUILD)/coverage
-	BUILD=$(BUILD) SEED=$(SEED) COVERAGE=1 scripts/run_tests.sh lint elab $(TEST_TARGETS) \
-		$(FORMAL_PROOFS:%=formal-%) coverage-report
+	BUILD=$(BUILD) SEED=$(SEED) COVERAGE=1 PARALLEL=$(PARALLEL) scripts/run_tests.sh \
+		lint elab $(FORMAL_PROOFS:%=formal-%) $(TEST_TARGETS) -- coverage-report
 
 clean:
 	rm -rf $(BUILD)
