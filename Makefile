@@ -8,7 +8,7 @@ TOP_FILES := rtl/bz_top.f
 VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -j $(JOBS) \
 	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
 	-CFLAGS -O1
-SIM_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
+SIM_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED)
 
 # coverage builds write one data file per test into $(BUILD)/coverage
 COVERAGE ?= 0
@@ -21,7 +21,7 @@ endif
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab ci synth coverage coverage-report formal formal-% unit-% top-build top-% clean
+.PHONY: all lint test elab ci accuracy synth coverage coverage-report formal formal-% unit-% top-build top-% clean
 
 all: lint test elab
 
@@ -60,10 +60,16 @@ top-%:
 
 PARALLEL ?= 4
 BUILD_TARGETS := $(UNIT_TESTS:%=unit-%) $(if $(TOP_TESTS),top-build)
-TEST_TARGETS := $(BUILD_TARGETS) -- $(TOP_TESTS:%=top-%)
+TEST_TARGETS := $(BUILD_TARGETS) -- $(TOP_TESTS:%=top-%) accuracy
 
 test:
 	BUILD=$(BUILD) SEED=$(SEED) PARALLEL=$(PARALLEL) scripts/run_tests.sh $(TEST_TARGETS)
+
+# latents of the RTL against the floating-point network on 10,000 frames, after make top-build
+accuracy:
+	python3 scripts/onnx_accuracy.py generate --dir $(BUILD)/top
+	$(MAKE) --no-print-directory top-accuracy
+	python3 scripts/onnx_accuracy.py check --dir $(BUILD)/top
 
 # full-size synthesis and the check that every triplicated bit is three flops
 synth:

@@ -1,0 +1,1385 @@
+// the model does its arithmetic in 64-bit integers on purpose, so every field is widened
+/* verilator lint_off WIDTHEXPAND */
+// lint reports class members that only methods read or write as unused or undriven
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+// one package holds every model class, so class names cannot match the file name
+/* verilator lint_off DECLFILENAME */
+package bz_model_pkg;
+
+  import bz_pkg::*;
+
+  typedef bit [SampleWidth-1:0] sample_t;
+  typedef bit [FeDataWidth-1:0] fe_word_t;
+  typedef bit [FrameBits-1:0] frame_vector_t;
+  typedef bit [TrigFrameWidth-1:0] trig_frame_t;
+  typedef bit [RoWidth-1:0] ro_word_t;
+  typedef ro_word_t ro_word_queue_t[$];
+  typedef logic [7:0] bz_byte_queue_t[$];
+
+  typedef enum int {
+    FcGood,
+    FcSingle,
+    FcDouble
+  } fc_status_e;
+
+  // cycles are counted from the lock cycle, which is phase 0 of slot 0
+  function automatic longint slot_cycle(longint slot, int phase);
+    return 4 * slot + phase;
+  endfunction
+
+  function automatic longint round_shift(longint value, int shift);
+    if (shift == 0) return value;
+    return (value + (longint'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic longint clamp(longint value, longint low, longint high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic longint sign_extend(longint value, int width);
+    longint masked;
+    masked = value & ((longint'(1) <<< width) - 1);
+    if (masked[width-1]) masked = masked - (longint'(1) <<< width);
+    return masked;
+  endfunction
+
+  function automatic longint low_bits(longint value, int width);
+    return value & ((longint'(1) <<< width) - 1);
+  endfunction
+
+  // the case folder, searched upwards from the run folder so any build folder works
+  function automatic string find_cases_dir();
+    string path = "dv/tests/cases";
+    for (int level = 0; level < 8; level++) begin
+      int fd = $fopen({path, "/params.hex"}, "r");
+      if (fd != 0) begin
+        $fclose(fd);
+        return path;
+      end
+      path = {"../", path};
+    end
+    return "";
+  endfunction
+
+  // small deterministic generator, independent of the simulator's thread seeds
+  class bz_model_rng;
+    bit [63:0] state;
+
+    function new(longint unsigned seed);
+      state = 64'h9E37_79B9_7F4A_7C15 ^ seed;
+      if (state == 0) state = 1;
+    endfunction
+
+    // next 64 random bits (xorshift64*)
+    function bit [63:0] next();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return state * 64'h2545_F491_4F6C_DD1D;
+    endfunction
+
+    // uniform integer in [low, high]
+    function longint range(longint low, longint high);
+      return low + longint'(next() % 64'(high - low + 1));
+    endfunction
+  endclass
+
+  // parameter words as software writes them
+  class bz_model_params;
+    bit [ParamDataWidth-1:0] words[ParamWords];
+
+    function new();
+      foreach (words[i]) words[i] = '0;
+    endfunction
+
+    // copy of every word
+    function bz_model_params copy();
+      bz_model_params other = new();
+      other.words = words;
+      return other;
+    endfunction
+
+    // one word from a hex file with one word per line, lines starting with # skipped
+    function bit load_hex(string path);
+      int fd;
+      int count;
+      string line;
+      bit [ParamDataWidth-1:0] value;
+      fd = $fopen(path, "r");
+      if (fd == 0) return 0;
+      count = 0;
+      while (!$feof(
+          fd
+      ) && count < ParamWords) begin
+        line = "";
+        void'($fgets(line, fd));
+        if (line.len() == 0 || line[0] == "#") continue;
+        if ($sscanf(line, "%h", value) == 1) begin
+          words[count] = value;
+          count++;
+        end
+      end
+      $fclose(fd);
+      return count == ParamWords;
+    endfunction
+
+    // plausible random model: weights and scales keep activations and latents off the rails
+    function void draw(longint unsigned seed);
+      bz_model_rng rng = new(seed);
+      for (int c = 0; c < NumChannels; c++) begin
+        words[ParamPedestalBase+c] = 16'(rng.range(20, 60));
+        words[ParamGainBase+c] = 16'(rng.range(200, 320));
+        words[ParamZsThresholdBase+c] = 16'(rng.range(0, 600));
+      end
+      words[ParamScaleAddr] = 16'(rng.range(12, 20));
+      for (int i = 0; i < 72; i++) words[ParamConvWeightBase+i] = 16'(rng.range(-24, 40));
+      for (int f = 0; f < NumFilters; f++) words[ParamConvBiasBase+f] = 16'(rng.range(-600, 600));
+      for (int i = 0; i < NumLatents * DenseInputs; i++) begin
+        words[ParamDenseWeightBase+i] = 16'(rng.range(-40, 40));
+      end
+      for (int k = 0; k < NumLatents; k++) begin
+        words[ParamDenseBiasBase+k] = 16'(rng.range(-3000, 3000));
+        words[ParamMeanBase+k] = 16'(rng.range(-8, 8));
+        words[ParamInvVarBase+k] = 16'(rng.range(1, 64));
+      end
+      words[ParamScoreThrBase+0] = 16'h4000;
+      words[ParamScoreThrBase+1] = 16'h0000;
+      words[ParamScoreThrBase+2] = 16'h0000;
+      words[ParamScoreThrBase+3] = 16'h0001;
+    endfunction
+
+    // shifts from a settings file of name and value lines, returns the frame count
+    static function int load_settings(string path, ref bz_cfg_t cfg);
+      int fd;
+      int frames;
+      int value;
+      string line;
+      string name;
+      fd = $fopen(path, "r");
+      if (fd == 0) return -1;
+      frames = 0;
+      while (!$feof(
+          fd
+      )) begin
+        line = "";
+        void'($fgets(line, fd));
+        if (line.len() == 0 || line[0] == "#") continue;
+        if ($sscanf(line, "%s %d", name, value) != 2) continue;
+        case (name)
+          "act_shift": cfg.act_shift = 5'(value);
+          "conv_shift": cfg.conv_shift = 5'(value);
+          "dense_shift": cfg.dense_shift = 5'(value);
+          "esum_shift": cfg.esum_shift = 4'(value);
+          "frames": frames = value;
+          default: $error("unknown setting %s", name);
+        endcase
+      end
+      $fclose(fd);
+      return frames;
+    endfunction
+
+    // LATENCY and the four shifts as written from register LATENCY on
+    static function bz_byte_queue_t settings_bytes(bz_cfg_t cfg, bit [7:0] latency);
+      bz_byte_queue_t data;
+      data = {
+        latency, 8'(cfg.act_shift), 8'(cfg.conv_shift), 8'(cfg.dense_shift), 8'(cfg.esum_shift)
+      };
+      return data;
+    endfunction
+
+    // settings that suit draw()
+    static function bz_cfg_t draw_cfg();
+      bz_cfg_t cfg = default_cfg();
+      cfg.act_shift   = 5'd12;
+      cfg.conv_shift  = 5'd6;
+      cfg.dense_shift = 5'd9;
+      cfg.esum_shift  = 4'd8;
+      return cfg;
+    endfunction
+
+    // register reset values as a configuration
+    static function bz_cfg_t default_cfg();
+      bz_cfg_t cfg;
+      cfg.run = 1'b0;
+      cfg.latency = LatencyReset;
+      cfg.act_shift = ActShiftReset;
+      cfg.conv_shift = ConvShiftReset;
+      cfg.dense_shift = DenseShiftReset;
+      cfg.esum_shift = EsumShiftReset;
+      cfg.align_len = AlignLenReset;
+      cfg.prbs_len = PrbsLenReset;
+      cfg.period_len = PeriodLenReset;
+      return cfg;
+    endfunction
+
+    // field accessors at the used width
+    function longint ped(int c);
+      return low_bits(words[ParamPedestalBase+c], PedestalWidth);
+    endfunction
+
+    function longint gain(int c);
+      return low_bits(words[ParamGainBase+c], GainWidth);
+    endfunction
+
+    function longint zs(int c);
+      return low_bits(words[ParamZsThresholdBase+c], ZsThresholdWidth);
+    endfunction
+
+    function longint scale();
+      return low_bits(words[ParamScaleAddr], ScaleWidth);
+    endfunction
+
+    function longint cw(int f, int u, int v);
+      return sign_extend(words[ParamConvWeightBase+9*f+3*u+v], WeightWidth);
+    endfunction
+
+    function longint cb(int f);
+      return sign_extend(words[ParamConvBiasBase+f], BiasWidth);
+    endfunction
+
+    function longint dw(int k, int n);
+      return sign_extend(words[ParamDenseWeightBase+DenseInputs*k+n], WeightWidth);
+    endfunction
+
+    function longint db(int k);
+      return sign_extend(words[ParamDenseBiasBase+k], BiasWidth);
+    endfunction
+
+    function longint mean(int k);
+      return sign_extend(words[ParamMeanBase+k], MeanWidth);
+    endfunction
+
+    function longint iv(int k);
+      return low_bits(words[ParamInvVarBase+k], InvVarWidth);
+    endfunction
+
+    function longint thr(int t);
+      return low_bits(words[ParamScoreThrBase+2*t], 16) |
+          (low_bits(words[ParamScoreThrBase+2*t+1], 8) << 16);
+    endfunction
+  endclass
+
+  // one input frame, 64 samples
+  class bz_model_frame;
+    sample_t x[NumChannels];
+
+    // sample j of word q is channel 16q+j
+    function void from_words(fe_word_t words[WordsPerFrame]);
+      for (int q = 0; q < WordsPerFrame; q++) begin
+        for (int j = 0; j < LanesPerWord; j++) x[16*q+j] = words[q][12*j+:12];
+      end
+    endfunction
+
+    function fe_word_t word(int q);
+      fe_word_t value = '0;
+      for (int j = 0; j < LanesPerWord; j++) value[12*j+:12] = x[16*q+j];
+      return value;
+    endfunction
+  endclass
+
+  // frames from a hex file of four 192-bit words per frame
+  function automatic int load_frames(string path, ref bz_model_frame frames[$]);
+    int fd;
+    string line;
+    fe_word_t words[WordsPerFrame];
+    fe_word_t value;
+    int count = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      void'($fgets(line, fd));
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%h", value) != 1) continue;
+      words[count%WordsPerFrame] = value;
+      count++;
+      if (count % WordsPerFrame == 0) begin
+        bz_model_frame frame = new();
+        frame.from_words(words);
+        frames.push_back(frame);
+      end
+    end
+    $fclose(fd);
+    return frames.size();
+  endfunction
+
+  // raw-value frame vectors, one 768-bit hex value per line
+  function automatic int load_raw(string path, ref frame_vector_t raws[$]);
+    int fd;
+    string line;
+    frame_vector_t value;
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      void'($fgets(line, fd));
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%h", value) != 1) return -1;
+      raws.push_back(value);
+    end
+    $fclose(fd);
+    return raws.size();
+  endfunction
+
+  // one line of the NumPy expected values
+  class bz_case_expect;
+    longint latent[NumLatents];
+    longint score;
+    bit [NumThresholds-1:0] anomaly;
+    longint esum_raw;
+    longint esum;
+    trig_frame_t frame;
+  endclass
+
+  function automatic int load_expected(string path, ref bz_case_expect cases[$]);
+    int fd;
+    int code;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    while (!$feof(
+        fd
+    )) begin
+      bz_case_expect item = new();
+      line = "";
+      void'($fgets(line, fd));
+      if (line.len() == 0 || line[0] == "#") continue;
+      code = $sscanf(
+          line,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %b %d %d %h",
+          item.latent[0],
+          item.latent[1],
+          item.latent[2],
+          item.latent[3],
+          item.latent[4],
+          item.latent[5],
+          item.latent[6],
+          item.latent[7],
+          item.latent[8],
+          item.latent[9],
+          item.latent[10],
+          item.latent[11],
+          item.latent[12],
+          item.latent[13],
+          item.latent[14],
+          item.latent[15],
+          item.score,
+          item.anomaly,
+          item.esum_raw,
+          item.esum,
+          item.frame
+      );
+      if (code != 21) return -1;
+      cases.push_back(item);
+    end
+    $fclose(fd);
+    return cases.size();
+  endfunction
+
+  // every intermediate value of one encoded frame
+  class bz_enc_result;
+    longint d[NumChannels];
+    longint e[NumChannels];
+    longint r[NumChannels];
+    longint a[NumChannels];
+    longint conv_sum[DenseInputs];
+    longint h[DenseInputs];
+    longint dense_sum[NumLatents];
+    longint latent[NumLatents];
+    longint score;
+    bit [NumThresholds-1:0] anomaly;
+    longint esum_raw;
+    longint esum;
+
+    // raw values packed as the 768-bit frame vector
+    function frame_vector_t raw_vector();
+      frame_vector_t vector = '0;
+      for (int c = 0; c < NumChannels; c++) vector[12*c+:12] = 12'(r[c]);
+      return vector;
+    endfunction
+
+    // latents packed as frame bits 115:20 shifted down to bit 0
+    function bit [NumLatents*LatentWidth-1:0] latent_bits();
+      bit [NumLatents*LatentWidth-1:0] bits = '0;
+      for (int k = 0; k < NumLatents; k++) bits[6*k+:6] = 6'(latent[k]);
+      return bits;
+    endfunction
+  endclass
+
+  class bz_encoder_model;
+    // full integer encoder, $error when a sum leaves its stated width
+    static function bz_enc_result encode(bz_model_params p, bz_cfg_t cfg, bz_model_frame frame);
+      bz_enc_result res = new();
+      longint grid[GridSize][GridSize];
+      int act_shift = int'(cfg.act_shift);
+      int conv_shift = int'(cfg.conv_shift);
+      int dense_shift = int'(cfg.dense_shift);
+
+      // capture
+      res.esum_raw = 0;
+      for (int c = 0; c < NumChannels; c++) begin
+        res.d[c] = clamp(longint'(frame.x[c]) - p.ped(c), 0, 4095);
+        res.e[c] = clamp((res.d[c] * p.gain(c)) >>> GainShift, 0, 65535);
+        if (res.e[c] < p.zs(c)) begin
+          res.e[c] = 0;
+          res.r[c] = 0;
+        end else begin
+          res.r[c] = res.d[c];
+        end
+        res.a[c] = clamp(round_shift(res.e[c] * p.scale(), act_shift), 0, 255);
+        res.esum_raw += res.e[c];
+        grid[c/GridSize][c%GridSize] = res.a[c];
+      end
+      if (res.esum_raw >= (longint'(1) << EsumRawWidth)) $error("esum_raw out of range");
+      res.esum = clamp(res.esum_raw >>> cfg.esum_shift, 0, 1023);
+
+      // convolution, stride 2, zero padding 1
+      for (int f = 0; f < NumFilters; f++) begin
+        for (int i = 0; i < ConvOutSize; i++) begin
+          for (int j = 0; j < ConvOutSize; j++) begin
+            longint y = p.cb(f);
+            for (int u = 0; u < KernelSize; u++) begin
+              for (int v = 0; v < KernelSize; v++) begin
+                int row = 2 * i - 1 + u;
+                int col = 2 * j - 1 + v;
+                if (row >= 0 && row < GridSize && col >= 0 && col < GridSize) begin
+                  y += p.cw(f, u, v) * grid[row][col];
+                end
+              end
+            end
+            if (y >= (longint'(1) << (ConvAccWidth - 1)) || y < -(longint'(1) << (ConvAccWidth - 1)))
+              $error("conv sum %0d out of range", y);
+            res.conv_sum[16*f+4*i+j] = y;
+            res.h[16*f+4*i+j] = clamp(round_shift((y > 0) ? y : 0, conv_shift), 0, 255);
+          end
+        end
+      end
+
+      // dense layer
+      for (int k = 0; k < NumLatents; k++) begin
+        longint z = p.db(k);
+        for (int n = 0; n < DenseInputs; n++) z += p.dw(k, n) * res.h[n];
+        if (z >= (longint'(1) << (DenseAccWidth - 1)) || z < -(longint'(1) << (DenseAccWidth - 1)))
+          $error("dense sum %0d out of range", z);
+        res.dense_sum[k] = z;
+        res.latent[k] = clamp(round_shift(z, dense_shift), -32, 31);
+      end
+
+      // scorer
+      res.score = 0;
+      for (int k = 0; k < NumLatents; k++) begin
+        longint diff = res.latent[k] - p.mean(k);
+        res.score += p.iv(k) * diff * diff;
+      end
+      for (int t = 0; t < NumThresholds; t++) res.anomaly[t] = res.score > p.thr(t);
+      return res;
+    endfunction
+  endclass
+
+  class bz_fc_codec;
+    // (8,4) extended hamming codeword of a 4-bit code
+    static function bit [7:0] encode(bit [3:0] code);
+      bit [7:0] b;
+      b[1] = code[0] ^ code[1] ^ code[3];
+      b[2] = code[0] ^ code[2] ^ code[3];
+      b[3] = code[0];
+      b[4] = code[1] ^ code[2] ^ code[3];
+      b[5] = code[1];
+      b[6] = code[2];
+      b[7] = code[3];
+      b[0] = ^b[7:1];
+      return b;
+    endfunction
+
+    // decode one byte, code is valid for FcGood and FcSingle
+    static function fc_status_e decode(bit [7:0] data, output bit [3:0] code);
+      bit [7:0] b = data;
+      int syndrome;
+      bit parity;
+      syndrome = 4 * int'(b[4] ^ b[5] ^ b[6] ^ b[7]) + 2 * int'(b[2] ^ b[3] ^ b[6] ^ b[7]) +
+          int'(b[1] ^ b[3] ^ b[5] ^ b[7]);
+      parity = ^b;
+      if (parity) b[syndrome] = ~b[syndrome];
+      code = {b[7], b[6], b[5], b[3]};
+      if (!parity && syndrome == 0) return FcGood;
+      if (parity) return FcSingle;
+      return FcDouble;
+    endfunction
+  endclass
+
+  class bz_model_crc;
+    // crc-8/smbus over bits 127:8 of a trigger frame
+    static function bit [7:0] crc8_frame(trig_frame_t frame);
+      bit [7:0] crc = Crc8Init;
+      for (int i = 127; i >= 8; i--) crc = crc8_bit(crc, frame[i]);
+      return crc;
+    endfunction
+
+    static function bit [7:0] crc8_bit(bit [7:0] crc, bit data);
+      bit feedback = crc[7] ^ data;
+      crc = crc << 1;
+      if (feedback) crc ^= Crc8Poly;
+      return crc;
+    endfunction
+
+    // crc-8 over bytes, most significant bit first
+    static function bit [7:0] crc8_bytes(byte unsigned data[$]);
+      bit [7:0] crc = Crc8Init;
+      foreach (data[i]) for (int j = 7; j >= 0; j--) crc = crc8_bit(crc, data[i][j]);
+      return crc;
+    endfunction
+
+    static function bit [15:0] crc16_bit(bit [15:0] crc, bit data);
+      bit feedback = crc[15] ^ data;
+      crc = crc << 1;
+      if (feedback) crc ^= Crc16Poly;
+      return crc;
+    endfunction
+
+    // crc-16/ibm-3740 over bytes, most significant bit first
+    static function bit [15:0] crc16_bytes(byte unsigned data[$]);
+      bit [15:0] crc = Crc16Init;
+      foreach (data[i]) for (int j = 7; j >= 0; j--) crc = crc16_bit(crc, data[i][j]);
+      return crc;
+    endfunction
+
+    // crc-16 over 32-bit words, bit 31 first, of the last word only bits 31:16
+    static function bit [15:0] crc16_record(ro_word_t words[$]);
+      bit [15:0] crc = Crc16Init;
+      for (int w = 0; w < words.size(); w++) begin
+        int low = (w == words.size() - 1) ? 16 : 0;
+        for (int j = 31; j >= low; j--) crc = crc16_bit(crc, words[w][j]);
+      end
+      return crc;
+    endfunction
+  endclass
+
+  class bz_prbs7;
+    bit [6:0] state;
+
+    function new();
+      state = PrbsSeed;
+    endfunction
+
+    function void restart();
+      state = PrbsSeed;
+    endfunction
+
+    // 96 bits, the first in bit 95
+    function bit [95:0] next_payload();
+      bit [95:0] payload;
+      for (int i = 95; i >= 0; i--) begin
+        bit b = state[6] ^ state[5];
+        payload[i] = b;
+        state = {state[5:0], b};
+      end
+      return payload;
+    endfunction
+  endclass
+
+  class bz_trig_builder;
+    static function trig_frame_t data_frame(bit [7:0] tag, bit [1:0] anomaly, bit [95:0] latents,
+                                            bit [9:0] esum, bit suspect, bit throttle);
+      trig_frame_t frame = '0;
+      frame[127:126] = TrigHeaderData;
+      frame[125:118] = tag;
+      frame[117:116] = anomaly;
+      frame[115:20] = latents;
+      frame[19:10] = esum;
+      frame[9] = suspect;
+      frame[8] = throttle;
+      frame[7:0] = bz_model_crc::crc8_frame(frame);
+      return frame;
+    endfunction
+
+    static function trig_frame_t control_frame(bit [7:0] tag, ctrl_type_e kind, bit [95:0] payload,
+                                               bit throttle);
+      trig_frame_t frame = '0;
+      frame[127:126] = TrigHeaderControl;
+      frame[125:118] = tag;
+      frame[117:116] = kind;
+      frame[115:20] = payload;
+      frame[8] = throttle;
+      frame[7:0] = bz_model_crc::crc8_frame(frame);
+      return frame;
+    endfunction
+
+    // copy with a new throttle bit and a fresh crc
+    static function trig_frame_t with_throttle(trig_frame_t frame, bit throttle);
+      frame[8]   = throttle;
+      frame[7:0] = bz_model_crc::crc8_frame(frame);
+      return frame;
+    endfunction
+
+    // word q of a frame on the link, word 0 is bits 127:96
+    static function bit [31:0] word(trig_frame_t frame, int q);
+      return frame[127-32*q-:32];
+    endfunction
+  endclass
+
+  class bz_record_builder;
+    // data record of 27 words, trailer flags in bits 31:28
+    static function ro_word_queue_t data_record(
+        bit [23:0] event_number, bit raw_suspect, bit no_frame, bit [11:0] crossing,
+        bit [2:0] period_low, frame_vector_t raw, bit [3:0] trailer_flags);
+      ro_word_queue_t words;
+      words.push_back({RecData, raw_suspect, no_frame, 2'b00, event_number});
+      words.push_back({crossing, period_low, 17'd0});
+      for (int k = 0; k < 24; k++) words.push_back(raw[32*k+:32]);
+      words.push_back({trailer_flags, 12'd0, 16'd0});
+      words[26][15:0] = bz_model_crc::crc16_record(words);
+      return words;
+    endfunction
+
+    // two-word record of type RecNoData or RecEmpty
+    static function ro_word_queue_t short_record(rec_type_e kind, bit [23:0] event_number);
+      ro_word_queue_t words;
+      words.push_back({kind, 4'd0, event_number});
+      words.push_back(32'd0);
+      words[1][15:0] = bz_model_crc::crc16_record(words);
+      return words;
+    endfunction
+  endclass
+
+  // what the bench saw in one slot after lock
+  class bz_slot_in;
+    bit valid[WordsPerFrame];
+    bit first[WordsPerFrame];
+    fe_word_t data[WordsPerFrame];
+    // fast-command bytes of the slot in arrival order, with their phases
+    bit [7:0] fc_bytes[$];
+    int fc_phases[$];
+  endclass
+
+  // everything the model expects for one slot
+  class bz_slot_out;
+    longint slot;
+    bit present;
+    bit [CrossingWidth-1:0] crossing;
+    bit [PeriodWidth-1:0] period;
+    bit [3:0] command;
+    bit command_valid;
+    ctrl_type_e training;
+    bit in_training;
+    bit suspect;
+    bit raw_suspect;
+    bit final_flags;
+    // the flag may take either value because a state change time is open
+    bit suspect_open;
+    bit raw_suspect_open;
+    bz_enc_result enc;
+    frame_vector_t raw;
+    // frame with throttle 0, the final frame needs the occupancy of slot + 8
+    trig_frame_t frame_no_throttle;
+  endclass
+
+  // counter sticky flag of each event counter, -1 for none
+  function automatic int counter_flag(int index);
+    case (index)
+      CntFcUncorrectable, CntFcUnassigned, CntFcReplaced, CntFcPrelock: return StickyFcError;
+      CntFramingErrors: return StickyFraming;
+      CntRefusedWrites: return StickyRefused;
+      CntDroppedAccepts: return StickyDrop;
+      CntLostRecords: return StickyLost;
+      CntLinkResets, CntTrainingFrames, CntAccepts: return -1;
+      default: return index;
+    endcase
+  endfunction
+
+  // event counts and sticky flags of one part of the model
+  class bz_model_events;
+    int counts[NumCounters];
+    bit [NumSticky-1:0] sticky;
+
+    function void clear_events();
+      foreach (counts[i]) counts[i] = 0;
+      sticky = '0;
+    endfunction
+
+    // count events and set the counter's flag
+    function void count(int index, int amount = 1);
+      int flag = counter_flag(index);
+      if (amount <= 0) return;
+      counts[index] += amount;
+      if (counts[index] > 65535) counts[index] = 65535;
+      if (flag >= 0) sticky[flag] = 1'b1;
+    endfunction
+  endclass
+
+  // one derandomizer entry or one record in the expected stream
+  class bz_ro_record;
+    bit [23:0] event_number;
+    rec_type_e kind;
+    bit holds_entry;
+    longint decision_cycle;
+    longint free_cycle;
+    bit freed;
+    int drops;
+    ro_word_t words[$];
+    // data words whose value the spec leaves open (raw values of an empty row)
+    bit dont_care[$];
+    ro_word_t header_ignore;
+  endclass
+
+  // derandomizer occupancy, drops and the expected record stream
+  class bz_readout_model extends bz_model_events;
+    bz_ro_record stream[$];
+    bz_ro_record entries[$];
+    int stream_record;
+    int stream_word;
+    bit [23:0] next_event;
+    longint decisions[$];
+    bit full_log[longint];
+    ro_word_t observed[$];
+    int errors;
+    // header bits left open per record, set when the raw-suspect window is uncertain
+    ro_word_t header_ignore;
+    // trailer flag bits left open, for upset tests
+    ro_word_t trailer_ignore;
+    string last_error;
+
+    function new();
+      reset();
+    endfunction
+
+    // hard reset, a record in flight is cut off
+    function void reset();
+      stream.delete();
+      entries.delete();
+      stream_record = 0;
+      stream_word = 0;
+      next_event = '0;
+      full_log.delete();
+      observed.delete();
+      clear_events();
+      errors = 0;
+      header_ignore = '0;
+      trailer_ignore = '0;
+      last_error = "";
+    endfunction
+
+    // entries in use in a cycle, needs every transfer before that cycle observed
+    function int in_use(longint cycle);
+      int count = 0;
+      foreach (entries[i]) begin
+        if (entries[i].decision_cycle + 1 <= cycle &&
+            (!entries[i].freed || entries[i].free_cycle >= cycle))
+          count++;
+      end
+      return count;
+    endfunction
+
+    // note the occupancy of the decision cycle of a slot (for throttle)
+    function void note_slot(longint slot);
+      longint cycle = slot_cycle(slot, 1);
+      full_log[slot] = in_use(cycle) >= DerandEntries;
+      while (entries.size() > 0 && entries[0].freed && entries[0].free_cycle + 64 < cycle)
+      void'(entries.pop_front());
+      if (full_log.exists(slot - 64)) full_log.delete(slot - 64);
+    endfunction
+
+    // throttle of a slot's frame, known once slot + 8 has been noted
+    function bit throttle_known(longint slot);
+      return full_log.exists(slot + 8);
+    endfunction
+
+    function bit throttle(longint slot);
+      return full_log.exists(slot + 8) ? full_log[slot+8] : 1'b0;
+    endfunction
+
+    // one accept decision in phase 1 of its slot, target null for a no-data record
+    function void accept(longint slot, bz_slot_out target);
+      longint cycle = slot_cycle(slot, 1);
+      bz_ro_record rec;
+      bit [23:0] number = next_event;
+      next_event++;
+      count(CntAccepts);
+      if (in_use(cycle) >= DerandEntries) begin
+        bz_ro_record youngest = entries[$];
+        count(CntDroppedAccepts);
+        if (youngest.drops >= 65535) begin
+          count(CntLostRecords);
+          return;
+        end
+        youngest.drops++;
+        rec = new();
+        rec.event_number = number;
+        rec.kind = RecEmpty;
+        rec.words = bz_record_builder::short_record(RecEmpty, number);
+        foreach (rec.words[i]) rec.dont_care.push_back(1'b0);
+        stream.push_back(rec);
+        return;
+      end
+      rec = new();
+      rec.event_number = number;
+      rec.header_ignore = (target != null && target.raw_suspect_open) ? 32'h0800_0000 : 32'h0;
+      rec.holds_entry = 1'b1;
+      rec.decision_cycle = cycle;
+      if (target == null) begin
+        rec.kind  = RecNoData;
+        rec.words = bz_record_builder::short_record(RecNoData, number);
+        foreach (rec.words[i]) rec.dont_care.push_back(1'b0);
+      end else begin
+        rec.kind = RecData;
+        rec.words = bz_record_builder::data_record(
+            number,
+            target.raw_suspect,
+            !target.present,
+            target.crossing,
+            target.period[2:0],
+            target.raw,
+            4'd0
+        );
+        foreach (rec.words[i]) rec.dont_care.push_back(!target.present && i >= 2 && i <= 25);
+      end
+      entries.push_back(rec);
+      stream.push_back(rec);
+    endfunction
+
+    // one readout transfer, compared with the expected word, frees entries
+    function bit transfer(longint cycle, ro_word_t data, bit first, bit last);
+      bz_ro_record rec;
+      int last_data;
+      bit ok = 1'b1;
+      if (stream_record >= stream.size()) begin
+        last_error = $sformatf("cycle %0d: unexpected readout word %h", cycle, data);
+        errors++;
+        return 1'b0;
+      end
+      rec = stream[stream_record];
+      observed.push_back(data);
+      if (first != (stream_word == 0) || last != (stream_word == rec.words.size() - 1)) begin
+        last_error = $sformatf(
+            "cycle %0d: event %0d word %0d first %0b last %0b",
+            cycle,
+            rec.event_number,
+            stream_word,
+            first,
+            last
+        );
+        ok = 1'b0;
+      end
+      if (stream_word == rec.words.size() - 1) begin
+        // trailer carries the crc over what was actually sent
+        ro_word_t expected = {4'd0, 12'd0, 16'd0};
+        expected[15:0] = bz_model_crc::crc16_record(observed);
+        if (((data ^ expected) & ~trailer_ignore) != 0) begin
+          last_error = $sformatf("cycle %0d: event %0d trailer %h expected %h", cycle,
+                                 rec.event_number, data, expected);
+          ok = 1'b0;
+        end
+      end else if (stream_word == 0 &&
+                   ((data ^ rec.words[0]) & ~(header_ignore | rec.header_ignore)) != 0) begin
+        last_error = $sformatf(
+            "cycle %0d: event %0d header %h expected %h",
+            cycle,
+            rec.event_number,
+            data,
+            rec.words[0]
+        );
+        ok = 1'b0;
+      end else if (stream_word != 0 && !rec.dont_care[stream_word] &&
+                   data != rec.words[stream_word]) begin
+        last_error = $sformatf(
+            "cycle %0d: event %0d word %0d is %h expected %h",
+            cycle,
+            rec.event_number,
+            stream_word,
+            data,
+            rec.words[stream_word]
+        );
+        ok = 1'b0;
+      end
+      last_data = (rec.kind == RecData) ? 25 : 1;
+      if (rec.holds_entry && stream_word == last_data) begin
+        rec.freed = 1'b1;
+        rec.free_cycle = cycle;
+      end
+      stream_word++;
+      if (stream_word == rec.words.size()) begin
+        stream_word = 0;
+        stream_record++;
+        observed.delete();
+      end
+      if (!ok) errors++;
+      return ok;
+    endfunction
+
+    // records expected but not yet fully transferred
+    function int pending_records();
+      return stream.size() - stream_record;
+    endfunction
+  endclass
+
+  // slot-stepped model of the whole chain from the lock on
+  class bz_chain_model extends bz_model_events;
+    localparam int HistorySlots = 1024;
+    bz_model_params params;
+    bz_cfg_t cfg;
+    bz_readout_model readout;
+    bz_prbs7 prbs;
+    longint slot;
+    bit [CrossingWidth-1:0] crossing;
+    bit [PeriodWidth-1:0] period;
+    bit [7:0] pending_byte;
+    bit pending_valid;
+    int training_left_align;
+    int training_left_prbs;
+    bz_slot_out history[longint];
+    // cycles spent in the configuration state, as [start, end) pairs
+    longint config_start[$];
+    longint config_end[$];
+    bit in_config;
+    bit [CrossingWidth-1:0] snap_crossing;
+    bit [PeriodWidth-1:0] snap_period;
+    longint cal_pulse_cycles[$];
+    // windows in which the state change cycle is not known exactly
+    longint open_first[$];
+    longint open_last[$];
+
+    function new(bz_model_params parameters);
+      params = parameters;
+      readout = new();
+      prbs = new();
+      reset();
+    endfunction
+
+    // hard reset: lock, counters and readout start again
+    function void reset();
+      cfg = bz_model_params::default_cfg();
+      slot = 0;
+      crossing = '0;
+      period = '0;
+      pending_valid = 1'b0;
+      training_left_align = 0;
+      training_left_prbs = 0;
+      history.delete();
+      config_start.delete();
+      config_end.delete();
+      config_start.push_back(-1000);
+      in_config = 1'b1;
+      snap_crossing = '0;
+      snap_period = '0;
+      cal_pulse_cycles.delete();
+      open_first.delete();
+      open_last.delete();
+      clear_events();
+      readout.reset();
+      prbs.restart();
+    endfunction
+
+    // state change seen by the bench, in lock-relative cycles
+    function void note_run(longint cycle, bit run);
+      if (run && in_config) begin
+        config_end.push_back(cycle);
+        in_config = 1'b0;
+      end else if (!run && !in_config) begin
+        config_start.push_back(cycle);
+        in_config = 1'b1;
+      end
+      cfg.run = run;
+    endfunction
+
+    // true when any cycle of [first, last] was in the configuration state
+    function bit config_during(longint first, longint last);
+      foreach (config_start[i]) begin
+        longint stop = (i < config_end.size()) ? config_end[i] : 64'sh7FFF_FFFF_FFFF_FFFF;
+        if (config_start[i] <= last && stop > first) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // a window of lock-relative cycles in which the state may have changed
+    function void note_open(longint first, longint last);
+      open_first.push_back(first);
+      open_last.push_back(last);
+    endfunction
+
+    function bit open_during(longint first, longint last);
+      foreach (open_first[i]) if (open_first[i] <= last && open_last[i] >= first) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // fast-command byte before lock
+    function void prelock_byte();
+      count(CntFcPrelock);
+    endfunction
+
+    // suspect flags once the slot has left flight, suspect data frames counted once
+    function void finalize(longint slot_number);
+      bz_slot_out out;
+      if (!history.exists(slot_number) || history[slot_number].final_flags) return;
+      out = history[slot_number];
+      out.final_flags = 1'b1;
+      out.suspect = config_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 31);
+      out.suspect_open = open_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 31);
+      out.raw_suspect = config_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 8);
+      out.raw_suspect_open =
+          open_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 8);
+      if (out.frame_no_throttle[127:126] == TrigHeaderData) begin
+        out.frame_no_throttle[9] = out.suspect;
+        out.frame_no_throttle = bz_trig_builder::with_throttle(out.frame_no_throttle, 1'b0);
+        if (out.suspect) count(CntSuspectFrames);
+      end
+    endfunction
+
+    // step one slot; the bench calls it after the slot's phase 3 with every transfer seen
+    function bz_slot_out step(bz_slot_in in);
+      bz_slot_out out = new();
+      bz_model_frame frame = new();
+      bit [3:0] code;
+      fc_status_e status;
+      bit accept_now = 1'b0;
+
+      out.slot = slot;
+
+      // numbers before commands
+      if (slot > 0) begin
+        if (crossing >= cfg.period_len) begin
+          crossing = '0;
+          period   = period + 1'b1;
+        end else begin
+          crossing = crossing + 1'b1;
+        end
+      end
+
+      // command from the previous slot
+      out.command_valid = 1'b0;
+      if (pending_valid) begin
+        status = bz_fc_codec::decode(pending_byte, code);
+        if (status == FcSingle) count(CntFcCorrected);
+        if (status == FcDouble) count(CntFcUncorrectable);
+        else if (code > 4'd6) count(CntFcUnassigned);
+        else begin
+          out.command_valid = 1'b1;
+          out.command = code;
+          case (code)
+            FcAccept: accept_now = 1'b1;
+            FcCrossingReset: crossing = '0;
+            FcPeriodReset: period = '0;
+            FcLinkReset: begin
+              count(CntLinkResets);
+              training_left_align = int'(cfg.align_len);
+              training_left_prbs  = int'(cfg.prbs_len);
+              prbs.restart();
+            end
+            FcCalPulse: cal_pulse_cycles.push_back(slot_cycle(slot, 1));
+            FcSnapshot: begin
+              snap_crossing = crossing;
+              snap_period   = period;
+            end
+            default: ;
+          endcase
+        end
+      end
+      out.crossing = crossing;
+      out.period = period;
+
+      // bytes of this slot act at the next one
+      pending_valid = in.fc_bytes.size() > 0;
+      if (pending_valid) begin
+        pending_byte = in.fc_bytes[$];
+        count(CntFcReplaced, in.fc_bytes.size() - 1);
+      end
+
+      // framing
+      out.present = 1'b1;
+      for (int q = 0; q < WordsPerFrame; q++) begin
+        if (!in.valid[q] || in.first[q] != (q == 0)) out.present = 1'b0;
+      end
+      if (!out.present) count(CntFramingErrors);
+      frame.from_words(in.data);
+      out.enc = bz_encoder_model::encode(params, cfg, frame);
+      out.raw = out.enc.raw_vector();
+
+      // flags from the configuration state so far, final once the slot has left flight
+      out.suspect = config_during(slot_cycle(slot, 0), slot_cycle(slot, 3) + 31);
+      out.raw_suspect = config_during(slot_cycle(slot, 0), slot_cycle(slot, 3) + 8);
+
+      // trigger frame
+      out.in_training = 1'b0;
+      if (training_left_align > 0) begin
+        training_left_align--;
+        out.in_training = 1'b1;
+        out.training = CtrlAlign;
+        out.frame_no_throttle =
+            bz_trig_builder::control_frame(crossing[7:0], CtrlAlign, AlignPayload, 1'b0);
+      end else if (training_left_prbs > 0) begin
+        training_left_prbs--;
+        out.in_training = 1'b1;
+        out.training = CtrlPrbs;
+        out.frame_no_throttle =
+            bz_trig_builder::control_frame(crossing[7:0], CtrlPrbs, prbs.next_payload(), 1'b0);
+      end else if (out.present) begin
+        out.frame_no_throttle = bz_trig_builder::data_frame(
+            crossing[7:0],
+            out.enc.anomaly,
+            out.enc.latent_bits(),
+            10'(out.enc.esum),
+            out.suspect,
+            1'b0
+        );
+      end else begin
+        out.frame_no_throttle = bz_trig_builder::control_frame(crossing[7:0], CtrlIdle, '0, 1'b0);
+      end
+      if (out.in_training) count(CntTrainingFrames);
+      history[slot] = out;
+      finalize(slot - 9);
+
+      // accept decision in phase 1
+      if (accept_now) begin
+        longint latency = longint'(cfg.latency);
+        if (latency <= slot) finalize(slot - latency);
+        readout.accept(slot, (latency <= slot) ? history[slot-latency] : null);
+      end
+      readout.note_slot(slot);
+      if (history.exists(slot - HistorySlots)) history.delete(slot - HistorySlots);
+
+      slot++;
+      return out;
+    endfunction
+
+    // expected frame of a slot, valid once throttle_known(slot)
+    function trig_frame_t frame(longint slot_number);
+      if (!history.exists(slot_number))
+        $fatal(1, "model: slot %0d is not in the history", slot_number);
+      finalize(slot_number);
+      return bz_trig_builder::with_throttle(
+          history[slot_number].frame_no_throttle, readout.throttle(slot_number)
+      );
+    endfunction
+
+    function bit throttle_known(longint slot_number);
+      return readout.throttle_known(slot_number) && history.exists(slot_number);
+    endfunction
+
+    // counter value the model predicts, readout counters merged in
+    function int counter(int index);
+      int value = counts[index] + readout.counts[index];
+      return value > 65535 ? 65535 : value;
+    endfunction
+
+    function bit [NumSticky-1:0] flags();
+      return sticky | readout.sticky;
+    endfunction
+
+    // CTRL.CLEAR and sticky write-1-to-clear
+    function void clear_counters();
+      foreach (counts[i]) counts[i] = 0;
+      foreach (readout.counts[i]) readout.counts[i] = 0;
+    endfunction
+
+    function void clear_sticky(bit [NumSticky-1:0] mask);
+      sticky &= ~mask;
+      readout.sticky &= ~mask;
+    endfunction
+  endclass
+
+  // register map and parameter store as software sees them over i2c
+  class bz_reg_model extends bz_model_events;
+    bz_model_params golden;
+    // chain whose counters, flags and snapshot registers software also sees
+    bz_chain_model chain;
+    bz_cfg_t cfg;
+    bit run_request;
+    bit [7:0] pointer;
+    bit [7:0] staged_low[bit [7:0]];
+    bit [15:0] read_snapshot;
+    bit [11:0] param_addr;
+    bit [15:0] readback;
+    bit [15:0] param_snapshot;
+    bit readback_valid;
+    bit [CrossingWidth-1:0] snap_crossing;
+    bit [PeriodWidth-1:0] snap_period;
+
+    function new(bz_model_params store);
+      golden = store;
+      reset();
+    endfunction
+
+    // hard reset, the golden copy keeps its contents
+    function void reset();
+      cfg = bz_model_params::default_cfg();
+      run_request = 1'b0;
+      pointer = '0;
+      staged_low.delete();
+      read_snapshot = '0;
+      param_addr = '0;
+      readback = '0;
+      param_snapshot = '0;
+      readback_valid = 1'b0;
+      clear_events();
+      snap_crossing = '0;
+      snap_period   = '0;
+    endfunction
+
+    // a refused load or setting
+    function void refuse(bit latency);
+      count(CntRefusedWrites);
+      if (latency) sticky[StickyLatencyRefused] = 1'b1;
+    endfunction
+
+    // counter and flags as read, chain included when attached
+    function int counter_value(int index);
+      int value = counts[index];
+      if (chain != null) value += chain.counter(index);
+      return value > 65535 ? 65535 : value;
+    endfunction
+
+    function bit [NumSticky-1:0] flag_value();
+      return (chain != null) ? (sticky | chain.flags()) : sticky;
+    endfunction
+
+    // the pointer after a data byte at address
+    function bit [7:0] next_pointer(bit [7:0] address);
+      if (address == RegParamData + 1) return RegParamData;
+      return address + 1'b1;
+    endfunction
+
+    // a write transfer: pointer byte then data bytes
+    function void i2c_write(bit [7:0] start, bit [7:0] data[$]);
+      pointer = start;
+      foreach (data[i]) begin
+        write_byte(pointer, data[i]);
+        pointer = next_pointer(pointer);
+      end
+    endfunction
+
+    // a read transfer of count bytes from the current pointer
+    function void i2c_read(int count_bytes, output bit [7:0] data[$]);
+      data.delete();
+      repeat (count_bytes) begin
+        data.push_back(read_byte(pointer));
+        pointer = next_pointer(pointer);
+      end
+    endfunction
+
+    // a register write of one byte
+    function void write_byte(bit [7:0] address, bit [7:0] data);
+      bit [15:0] value;
+      bit setting;
+      case (address)
+        RegCtrl: begin
+          if (data[1]) begin
+            foreach (counts[i]) counts[i] = 0;
+            if (chain != null) chain.clear_counters();
+          end
+          run_request = data[0];
+          if (!data[0]) cfg.run = 1'b0;
+        end
+        RegSticky0, RegSticky1: begin
+          bit [NumSticky-1:0] mask = (address == RegSticky0) ? 14'(data) : {data[5:0], 8'd0};
+          sticky &= ~mask;
+          if (chain != null) chain.clear_sticky(mask);
+        end
+        RegLatency: begin
+          if (data < LatencyMin || data > LatencyMax) refuse(1'b1);
+          else if (cfg.run) refuse(1'b0);
+          else cfg.latency = data;
+        end
+        RegActShift, RegConvShift, RegDenseShift, RegEsumShift, RegAlignLen: begin
+          if (cfg.run) refuse(1'b0);
+          else begin
+            case (address)
+              RegActShift: cfg.act_shift = data[4:0];
+              RegConvShift: cfg.conv_shift = data[4:0];
+              RegDenseShift: cfg.dense_shift = data[4:0];
+              RegEsumShift: cfg.esum_shift = data[3:0];
+              default: cfg.align_len = data;
+            endcase
+          end
+        end
+        RegPrbsLen, RegPeriodLen, RegParamAddr, RegParamData: staged_low[address] = data;
+        RegPrbsLen + 1, RegPeriodLen + 1, RegParamAddr + 1, RegParamData + 1: begin
+          value   = {data, staged_low.exists(address - 1) ? staged_low[address-1] : 8'h00};
+          setting = (address == RegPrbsLen + 1) || (address == RegPeriodLen + 1);
+          if (setting && cfg.run) refuse(1'b0);
+          else if (address == RegPrbsLen + 1) cfg.prbs_len = value;
+          else if (address == RegPeriodLen + 1) cfg.period_len = value[11:0];
+          else if (address == RegParamAddr + 1) begin
+            param_addr = value[11:0];
+            start_readback();
+          end else begin
+            if (cfg.run || param_addr >= ParamWords) refuse(1'b0);
+            else begin
+              golden.words[param_addr] = value;
+              param_addr++;
+            end
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // readback register after the readback completes
+    function void start_readback();
+      readback = (param_addr < ParamWords) ? golden.words[param_addr] : 16'h0000;
+      readback_valid = 1'b1;
+    endfunction
+
+    // expected byte read at an address
+    function bit [7:0] read_byte(bit [7:0] address);
+      bit [15:0] value;
+      if (address == RegParamData) begin
+        param_snapshot = readback;
+        param_addr++;
+        start_readback();
+        return param_snapshot[7:0];
+      end
+      if (address == RegParamData + 1) return param_snapshot[15:8];
+      if (address[0] == 1'b1 && wide(address - 1)) return read_snapshot[15:8];
+      value = register_value(address);
+      if (wide(address)) read_snapshot = value;
+      return value[7:0];
+    endfunction
+
+    // two-byte registers
+    function bit wide(bit [7:0] address);
+      if (address >= RegCounterBase && address < RegCounterBase + 2 * NumCounters)
+        return address[0] == 1'b0;
+      return address inside {RegPrbsLen, RegPeriodLen, RegParamAddr, RegBadAddr,
+                             RegSnapCrossing, RegSnapPeriod};
+    endfunction
+
+    // whole register value, STATUS bits that depend on timing are left to the bench
+    function bit [15:0] register_value(bit [7:0] address);
+      if (address >= RegCounterBase && address < RegCounterBase + 2 * NumCounters)
+        return 16'(counter_value((address - RegCounterBase) / 2));
+      case (address)
+        RegId: return IdValue;
+        RegVersion: return VersionValue;
+        RegCtrl: return {15'd0, run_request};
+        RegStatus: return {14'd0, cfg.run, 1'b0};
+        RegSticky0: return 16'(flag_value() & 14'hFF);
+        RegSticky1: return 16'(flag_value() >> 8);
+        RegLatency: return cfg.latency;
+        RegActShift: return cfg.act_shift;
+        RegConvShift: return cfg.conv_shift;
+        RegDenseShift: return cfg.dense_shift;
+        RegEsumShift: return cfg.esum_shift;
+        RegAlignLen: return cfg.align_len;
+        RegPrbsLen: return cfg.prbs_len;
+        RegPeriodLen: return cfg.period_len;
+        RegParamAddr: return param_addr;
+        RegParamStatus: return {14'd0, readback_valid, 1'b0};
+        RegBadAddr: return 16'd0;
+        RegSnapCrossing: return (chain != null) ? chain.snap_crossing : snap_crossing;
+        RegSnapPeriod: return (chain != null) ? chain.snap_period : snap_period;
+        default: return 16'd0;
+      endcase
+    endfunction
+
+    // the run state once the weight store is idle
+    function void enter_run();
+      if (run_request) cfg.run = 1'b1;
+    endfunction
+  endclass
+
+endpackage

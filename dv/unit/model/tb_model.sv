@@ -1,0 +1,380 @@
+module tb_model;
+
+  import bz_pkg::*;
+  import bz_model_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 100_000;
+  localparam int unsigned MinFrames = 200;
+
+  logic clk;
+  int unsigned cycles;
+  int errors = 0;
+  int checks = 0;
+
+  initial begin
+    clk = 1'b0;
+    cycles = 0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
+  end
+
+  function automatic void check(bit ok, string message);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR: %s", message);
+    end
+  endfunction
+
+  // catalogue check values for ascii "123456789"
+  task automatic check_crc();
+    byte unsigned text[$];
+    ro_word_queue_t record;
+    bit [15:0] residue;
+    for (int i = 0; i < 9; i++) text.push_back(byte'("1") + byte'(i));
+    check(bz_model_crc::crc8_bytes(text) == 8'hF4, "crc-8 check value");
+    check(bz_model_crc::crc16_bytes(text) == 16'h29B1, "crc-16 check value");
+
+    // a record with its crc appended leaves a zero remainder
+    record  = bz_record_builder::short_record(RecEmpty, 24'h123456);
+    residue = Crc16Init;
+    foreach (record[w])
+      for (int j = 31; j >= 0; j--) residue = bz_model_crc::crc16_bit(residue, record[w][j]);
+    check(residue == 16'h0000, "crc-16 remainder of a short record");
+    check(record[0] == 32'hE012_3456, $sformatf("empty record header %h", record[0]));
+  endtask
+
+  task automatic check_fast_commands();
+    bit [3:0] code;
+    fc_status_e status;
+    bit [7:0] word;
+    check(bz_fc_codec::encode(4'd0) == 8'h00, "idle codeword");
+    check(bz_fc_codec::encode(4'd1) == 8'h0F, $sformatf(
+          "accept codeword %h", bz_fc_codec::encode(4'd1)));
+    check(bz_fc_codec::encode(4'd2) == 8'h33, $sformatf(
+          "crossing reset codeword %h", bz_fc_codec::encode(4'd2)));
+    for (int value = 0; value < 16; value++) begin
+      word = bz_fc_codec::encode(4'(value));
+      check(^word == 1'b0, "even parity");
+      status = bz_fc_codec::decode(word, code);
+      check(status == FcGood && code == 4'(value), $sformatf("decode %h", word));
+      for (int i = 0; i < 8; i++) begin
+        status = bz_fc_codec::decode(word ^ (8'd1 << i), code);
+        check(status == FcSingle && code == 4'(value), $sformatf(
+              "single error %0d bit %0d", value, i));
+        for (int j = i + 1; j < 8; j++) begin
+          status = bz_fc_codec::decode(word ^ (8'd1 << i) ^ (8'd1 << j), code);
+          check(status == FcDouble, $sformatf("double error %0d bits %0d %0d", value, i, j));
+        end
+      end
+    end
+  endtask
+
+  // every case set: the tuned shifts, all shifts at 0 and uneven shifts
+  task automatic check_vectors(string suffix);
+    bz_model_params params = new();
+    bz_cfg_t cfg = bz_model_params::default_cfg();
+    bz_model_frame frames[$];
+    bz_case_expect cases[$];
+    frame_vector_t raws[$];
+    string dir = find_cases_dir();
+    int frame_count;
+    int compared = 0;
+
+    if (dir == "") $fatal(1, "case folder not found");
+    if (!params.load_hex({dir, "/params.hex"})) $fatal(1, "params.hex incomplete");
+    frame_count = bz_model_params::load_settings({dir, "/settings", suffix, ".txt"}, cfg);
+    if (load_frames({dir, "/frames.hex"}, frames) != frame_count) $fatal(1, "frames.hex count");
+    if (load_expected({dir, "/expected", suffix, ".txt"}, cases) != frame_count)
+      $fatal(1, "expected%s.txt count", suffix);
+    if (load_raw({dir, "/raw.hex"}, raws) != frame_count) $fatal(1, "raw.hex count");
+    if (frame_count < MinFrames) $fatal(1, "only %0d frames", frame_count);
+
+    foreach (frames[n]) begin
+      bz_enc_result res = bz_encoder_model::encode(params, cfg, frames[n]);
+      trig_frame_t  frame;
+      @(posedge clk);
+      for (int k = 0; k < NumLatents; k++)
+      check(res.latent[k] == cases[n].latent[k], $sformatf(
+            "set%s frame %0d latent %0d: %0d expected %0d",
+            suffix,
+            n,
+            k,
+            res.latent[k],
+            cases[n].latent[k]
+            ));
+      check(res.score == cases[n].score, $sformatf(
+            "set%s frame %0d score %0d expected %0d", suffix, n, res.score, cases[n].score));
+      check(res.anomaly == cases[n].anomaly, $sformatf(
+            "set%s frame %0d anomaly %b expected %b", suffix, n, res.anomaly, cases[n].anomaly));
+      check(res.esum_raw == cases[n].esum_raw, $sformatf(
+            "set%s frame %0d esum raw %0d", suffix, n, res.esum_raw));
+      check(res.esum == cases[n].esum, $sformatf("set%s frame %0d esum %0d", suffix, n, res.esum));
+      check(res.raw_vector() == raws[n], $sformatf("frame %0d raw values", n));
+      frame = bz_trig_builder::data_frame(8'(n), res.anomaly, res.latent_bits(), 10'(res.esum),
+                                          1'b0, 1'b0);
+      check(frame == cases[n].frame, $sformatf(
+            "set%s frame %0d trigger frame %h expected %h", suffix, n, frame, cases[n].frame));
+      compared++;
+    end
+    check(compared == frame_count, "every vector compared");
+    $display("vectors compared in set%s: %0d", suffix, compared);
+  endtask
+
+  // crossing wrap, counter resets, training and lock timing of fast commands
+  task automatic check_chain();
+    bz_model_params params = new();
+    bz_chain_model chain;
+    bz_slot_out out;
+    bz_slot_in in;
+    bz_prbs7 prbs = new();
+    bit [95:0] payload;
+    params.draw(7);
+    chain = new(params);
+    chain.cfg = bz_model_params::draw_cfg();
+    chain.cfg.period_len = 12'd9;
+    chain.cfg.align_len = 8'd2;
+    chain.cfg.prbs_len = 16'd3;
+    chain.note_run(0, 1'b1);
+    for (int s = 0; s < 40; s++) begin
+      in = new();
+      for (int q = 0; q < WordsPerFrame; q++) begin
+        in.valid[q] = (s != 5);
+        in.first[q] = (q == 0);
+        in.data[q]  = '0;
+      end
+      if (s == 14) begin
+        in.fc_bytes.push_back(bz_fc_codec::encode(FcLinkReset) ^ 8'h40);
+        in.fc_phases.push_back(3);
+      end
+      if (s == 20) begin
+        in.fc_bytes.push_back(8'h03);
+        in.fc_phases.push_back(0);
+        in.fc_bytes.push_back(bz_fc_codec::encode(FcCrossingReset));
+        in.fc_phases.push_back(2);
+      end
+      out = chain.step(in);
+      @(posedge clk);
+      if (s <= 20)
+        check(out.crossing == 12'(s % 10), $sformatf("slot %0d crossing %0d", s, out.crossing));
+      if (s <= 20)
+        check(out.period == 16'(s / 10), $sformatf("slot %0d period %0d", s, out.period));
+      if (s == 21) check(out.crossing == 0 && out.period == 2, "crossing reset at slot 21");
+      if (s == 22) check(out.crossing == 1 && out.period == 2, "count after crossing reset");
+      check(out.present == (s != 5), $sformatf("slot %0d presence", s));
+      if (s == 5)
+        check(out.frame_no_throttle[127:116] == {TrigHeaderControl, 8'd5, CtrlIdle}, "idle frame");
+      if (s == 15 || s == 16) begin
+        check(
+            out.frame_no_throttle[127:126] == TrigHeaderControl &&
+              out.frame_no_throttle[117:116] == CtrlAlign &&
+              out.frame_no_throttle[115:20] == AlignPayload,
+            $sformatf("slot %0d alignment", s));
+      end
+      if (s >= 17 && s <= 19) begin
+        payload = prbs.next_payload();
+        check(
+            out.frame_no_throttle[117:116] == CtrlPrbs && out.frame_no_throttle[115:20] == payload,
+            $sformatf("slot %0d prbs", s));
+      end
+      if (s == 20 || s == 4)
+        check(out.frame_no_throttle[127:126] == TrigHeaderData, $sformatf("slot %0d data", s));
+    end
+
+    // the first prbs bits from seed 7f are 0, 0, 0, 0, 0, 0, 1
+    check(chain.history[17].frame_no_throttle[115:109] == 7'b0000001, "prbs-7 first bits");
+    check(chain.counts[CntFcCorrected] == 1, "corrected link reset counted");
+    check(chain.counts[CntFcReplaced] == 1, "replaced byte counted");
+    check(chain.counts[CntFramingErrors] == 1, "framing error counted");
+    check(chain.counts[CntTrainingFrames] == 5, "training frames counted");
+    check(chain.counts[CntLinkResets] == 1, "link reset counted");
+  endtask
+
+  // occupancy, drops and record order with a stalled link
+  task automatic check_readout();
+    bz_readout_model readout = new();
+    bz_slot_out target = new();
+    longint cycle;
+    int sent = 0;
+    target.present = 1'b1;
+    target.crossing = 12'h123;
+    target.period = 16'h0005;
+    target.raw = '0;
+
+    // twelve accepts in a row, link stalled: eight stored, four dropped on the eighth
+    for (longint s = 100; s < 112; s++) begin
+      readout.accept(s, target);
+      readout.note_slot(s);
+    end
+    check(readout.counts[CntDroppedAccepts] == 4, "drops with a full derandomizer");
+    check(readout.stream.size() == 12, "records expected");
+    check(readout.entries[7].drops == 4, "drops counted on the youngest entry");
+    for (int i = 0; i < 12; i++) begin
+      check(readout.stream[i].event_number == 24'(i), "event order");
+      check(readout.stream[i].kind == ((i < 8) ? RecData : RecEmpty), "record kinds");
+    end
+    check(readout.full_log[108] && !readout.full_log[107],
+          "full from the cycle after the eighth decision");
+
+    // release the link: the first entry frees on its word 25
+    cycle = slot_cycle(112, 0);
+    for (int w = 0; w < 27; w++) begin
+      ro_word_t expected = readout.stream[0].words[w];
+      void'(readout.transfer(cycle, expected, w == 0, w == 26));
+      if (w == 25)
+        check(readout.in_use(cycle) == 8 && readout.in_use(cycle + 1) == 7,
+              "entry free after word 25");
+      cycle++;
+      sent++;
+    end
+    check(readout.errors == 0, readout.last_error);
+    check(readout.stream[0].words[1] == {12'h123, 3'd5, 17'd0}, "tag word");
+    check(sent == 27, "one record sent");
+  endtask
+
+  // reset values, refusals and parameter load and readback as software sees them
+  task automatic check_registers();
+    bz_model_params store = new();
+    bz_reg_model regs = new(store);
+    bit [7:0] data[$];
+    bit [7:0] none[$];
+    bit [7:0] expected_reset[bit [7:0]];
+    expected_reset = '{
+        8'h00: 8'hB2,
+        8'h01: 8'h01,
+        8'h02: 8'h00,
+        8'h03: 8'h00,
+        8'h08: 8'd64,
+        8'h09: 8'd8,
+        8'h0A: 8'd8,
+        8'h0B: 8'd10,
+        8'h0C: 8'd12,
+        8'h0D: 8'd4,
+        8'h0E: 8'd16,
+        8'h0F: 8'd0,
+        8'h10: 8'hFF,
+        8'h11: 8'h0F,
+        8'h06: 8'h00,
+        8'h50: 8'h00
+    };
+    foreach (expected_reset[address]) begin
+      regs.i2c_write(address, none);
+      regs.i2c_read(1, data);
+      check(
+          data[0] == expected_reset[address], $sformatf(
+          "register %h reads %h after reset, expected %h", address, data[0], expected_reset[address]
+          ));
+    end
+
+    // latency outside 32 to 250 is refused in every state
+    regs.i2c_write(RegLatency, '{8'd31});
+    check(regs.cfg.latency == 8'd64, "latency 31 refused");
+    check(regs.counts[CntRefusedWrites] == 1, "refusal counted");
+    check(regs.sticky[StickyRefused] && regs.sticky[StickyLatencyRefused], "refusal flags");
+    regs.i2c_write(RegSticky1, '{8'h0C});
+    check(regs.sticky == '0, "flags cleared by writing one");
+    regs.i2c_write(RegLatency, '{8'd250});
+    check(regs.cfg.latency == 8'd250, "latency 250 taken");
+
+    // two words loaded in one transfer, the pointer returns to the low byte of PARAM_DATA
+    regs.i2c_write(RegParamAddr, '{8'h24, 8'h09, 8'h34, 8'h12, 8'h78, 8'h56});
+    check(store.words[2340] == 16'h1234 && store.words[2341] == 16'h5678, "two loads");
+    check(regs.param_addr == 12'd2342, "PARAM_ADDR after two loads");
+    regs.i2c_write(RegParamAddr, '{8'h24, 8'h09});
+    regs.i2c_read(4, data);
+    check(data[0] == 8'h34 && data[1] == 8'h12 && data[2] == 8'h78 && data[3] == 8'h56,
+          "readback of two words");
+
+    // loads past the last word and in the run state are refused
+    regs.i2c_write(RegParamAddr, '{8'h65, 8'h09, 8'hAA, 8'hBB});
+    check(regs.param_addr == 12'd2405 && regs.counts[CntRefusedWrites] == 2, "load past the map");
+    regs.i2c_write(RegCtrl, '{8'h01});
+    regs.enter_run();
+    regs.i2c_write(RegParamAddr, '{8'h00, 8'h00, 8'h11, 8'h22});
+    check(store.words[0] == 16'h0000 && regs.counts[CntRefusedWrites] == 3, "load in run state");
+    regs.i2c_write(RegActShift, '{8'd3});
+    check(regs.cfg.act_shift == 5'd8 && regs.counts[CntRefusedWrites] == 4, "setting in run state");
+    regs.i2c_write(RegCtrl, '{8'h02});
+    check(!regs.cfg.run && regs.counts[CntRefusedWrites] == 0, "clear and back to configuration");
+  endtask
+
+  // accepts through the chain: no data while L > s, then the raw values of slot s - L
+  task automatic check_records();
+    bz_model_params params = new();
+    bz_chain_model chain;
+    bz_model_frame frames[$];
+    frame_vector_t raws[$];
+    bz_slot_in in;
+    bz_ro_record rec;
+    string dir = find_cases_dir();
+    longint cycle;
+    void'(params.load_hex({dir, "/params.hex"}));
+    void'(load_frames({dir, "/frames.hex"}, frames));
+    void'(load_raw({dir, "/raw.hex"}, raws));
+    chain = new(params);
+    void'(bz_model_params::load_settings({dir, "/settings.txt"}, chain.cfg));
+    chain.cfg.latency = 8'd32;
+    chain.note_run(-1, 1'b1);
+    for (int s = 0; s < 60; s++) begin
+      in = new();
+      for (int q = 0; q < WordsPerFrame; q++) begin
+        in.valid[q] = 1'b1;
+        in.first[q] = (q == 0);
+        in.data[q]  = frames[s].word(q);
+      end
+      if (s == 9 || s == 49) begin
+        in.fc_bytes.push_back(bz_fc_codec::encode(FcAccept));
+        in.fc_phases.push_back(1);
+      end
+      void'(chain.step(in));
+    end
+    check(chain.readout.stream.size() == 2, "two records");
+    rec = chain.readout.stream[0];
+    check(rec.kind == RecNoData && rec.words.size() == 2 && rec.words[0] == 32'hC000_0000,
+          $sformatf("no-data record %h", rec.words[0]));
+    rec = chain.readout.stream[1];
+    check(rec.kind == RecData && rec.words.size() == 27 && rec.words[0] == 32'hA000_0001, $sformatf(
+          "data record header %h", rec.words[0]));
+    check(rec.words[1] == {12'd18, 3'd0, 17'd0}, $sformatf("data record tag %h", rec.words[1]));
+    for (int k = 0; k < 24; k++)
+      check(rec.words[2+k] == raws[18][32*k+:32], $sformatf("raw word %0d of slot 18", k));
+
+    // both records over a ready link
+    cycle = slot_cycle(60, 0);
+    foreach (chain.readout.stream[r]) begin
+      foreach (chain.readout.stream[r].words[w]) begin
+        void'(chain.readout.transfer(
+            cycle,
+            chain.readout.stream[r].words[w],
+            w == 0,
+            w == chain.readout.stream[r].words.size() - 1
+        ));
+        cycle++;
+      end
+    end
+    check(chain.readout.errors == 0, chain.readout.last_error);
+    check(chain.readout.pending_records() == 0, "every record sent");
+    check(chain.counter(CntAccepts) == 2, "accepts counted");
+  endtask
+
+  initial begin
+    check_crc();
+    check_records();
+    check_registers();
+    check_fast_commands();
+    check_vectors("");
+    check_vectors("_zero");
+    check_vectors("_odd");
+    check_chain();
+    check_readout();
+    if (errors != 0 || checks < 3 * MinFrames * 22 + 16 * 38)
+      $fatal(1, "%0d errors in %0d checks", errors, checks);
+    $display("TEST PASSED model: %0d checks", checks);
+    $finish;
+  end
+
+endmodule
