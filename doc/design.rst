@@ -165,3 +165,14 @@ Name                                                Contents
                                                     ``bz_param_bank``
 ``<register>.data_q``, ``<register>.parity_q``      a ``bz_par_reg`` pipeline register
 ==================================================  ==========================================
+
+The working parameter banks are ``u_encoder.u_capture.u_pedestal_bank``,
+``u_gain_bank``, ``u_threshold_bank`` and ``u_scale_bank`` in capture,
+``u_encoder.u_conv.u_weight_bank`` and ``u_bias_bank``,
+``u_encoder.u_dense.u_weight_bank`` and ``u_bias_bank``, and
+``u_encoder.u_scorer.u_mean_bank``, ``u_inv_var_bank`` and, for threshold t,
+``g_threshold[t].u_low_bank`` and ``u_high_bank``. Word i of a bank is
+``g_word[i].word_q`` with its parity bit ``g_word[i].parity_q``, and the bank's
+first address is its parameter base. The scrubber's broadcast write is the
+``bz_param_wr_t`` net ``param_wr`` in ``bz_top``. The reset synchronizer copies are
+``u_rst_sync.g_sync[k].stage_q`` and ``u_rst_sync_store.g_sync[k].stage_q``.
