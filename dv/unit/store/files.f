@@ -1,0 +1,9 @@
+rtl/common/bz_pkg.sv
+rtl/common/bz_tmr_reg.sv
+rtl/common/bz_par_reg.sv
+rtl/common/bz_secded_enc.sv
+rtl/common/bz_secded_dec.sv
+rtl/common/bz_ram_1p.sv
+rtl/common/bz_rst_vote.sv
+rtl/store/bz_weight_store.sv
+dv/unit/store/tb_store.sv
