@@ -1,0 +1,150 @@
+module bz_capture_lane
+  import bz_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic [     SampleWidth-1:0] sample_i,
+    input  logic [   PedestalWidth-1:0] pedestal_i,
+    input  logic [       GainWidth-1:0] gain_i,
+    input  logic [ZsThresholdWidth-1:0] threshold_i,
+    input  logic [      ScaleWidth-1:0] scale_i,
+    input  logic [      ShiftWidth-1:0] act_shift_i,
+    output logic [     EnergyWidth-1:0] energy_o,
+    output logic [     SampleWidth-1:0] raw_o,
+    output logic [        ActWidth-1:0] act_o,
+    output logic                        input_error_o,
+    output logic                        product_error_o,
+    output logic                        energy_error_o,
+    output logic                        scaled_error_o,
+    output logic                        act_error_o
+);
+
+  localparam int unsigned ProductWidth = SampleWidth + GainWidth;
+  localparam int unsigned ShiftedWidth = ProductWidth - GainShift;
+  localparam int unsigned ScaledWidth = EnergyWidth + ScaleWidth;
+  localparam int unsigned RoundWidth = ScaledWidth + 1;
+  localparam logic [EnergyWidth-1:0] EnergyMax = '1;
+  localparam logic [ActWidth-1:0] ActMax = '1;
+
+  typedef struct packed {
+    logic [SampleWidth-1:0]  diff;
+    logic [ProductWidth-1:0] gained;
+  } product_t;
+
+  typedef struct packed {
+    logic [EnergyWidth-1:0] energy;
+    logic [SampleWidth-1:0] raw;
+  } energy_t;
+
+  typedef struct packed {
+    logic [ScaledWidth-1:0] scaled;
+    logic [SampleWidth-1:0] raw;
+  } scaled_t;
+
+  logic [SampleWidth-1:0] sample_q;
+  product_t product_d;
+  product_t product_q;
+  energy_t energy_d;
+  energy_t energy_q;
+  scaled_t scaled_d;
+  scaled_t scaled_q;
+  logic [ActWidth-1:0] act_d;
+
+  logic [ShiftedWidth-1:0] shifted;
+  logic [EnergyWidth-1:0] energy_clamped;
+  logic keep;
+  logic [RoundWidth-1:0] half_shifted;
+  logic [RoundWidth-1:0] rounded;
+
+  // input register
+  bz_par_reg #(
+      .Width(SampleWidth)
+  ) u_input_reg (
+      .clk_i  (clk_i),
+      .en_i   (1'b1),
+      .d_i    (sample_i),
+      .q_o    (sample_q),
+      .error_o(input_error_o)
+  );
+
+  // pedestal and gain
+  always_comb begin
+    product_d.diff   = (sample_q > pedestal_i) ? sample_q - pedestal_i : '0;
+    product_d.gained = ProductWidth'(product_d.diff) * ProductWidth'(gain_i);
+  end
+
+  bz_par_reg #(
+      .Width($bits(product_t))
+  ) u_product_reg (
+      .clk_i  (clk_i),
+      .en_i   (1'b1),
+      .d_i    (product_d),
+      .q_o    (product_q),
+      .error_o(product_error_o)
+  );
+
+  // saturation and zero suppression
+  always_comb begin
+    shifted = product_q.gained[ProductWidth-1:GainShift];
+    energy_clamped = (shifted > ShiftedWidth'(EnergyMax)) ? EnergyMax : shifted[EnergyWidth-1:0];
+    keep = energy_clamped >= threshold_i;
+    energy_d.energy = keep ? energy_clamped : '0;
+    energy_d.raw = keep ? product_q.diff : '0;
+  end
+
+  bz_par_reg #(
+      .Width($bits(energy_t))
+  ) u_energy_reg (
+      .clk_i  (clk_i),
+      .en_i   (1'b1),
+      .d_i    (energy_d),
+      .q_o    (energy_q),
+      .error_o(energy_error_o)
+  );
+
+  // module scale
+  always_comb begin
+    scaled_d.scaled = ScaledWidth'(energy_q.energy) * ScaledWidth'(scale_i);
+    scaled_d.raw = energy_q.raw;
+  end
+
+  bz_par_reg #(
+      .Width($bits(scaled_t))
+  ) u_scaled_reg (
+      .clk_i  (clk_i),
+      .en_i   (1'b1),
+      .d_i    (scaled_d),
+      .q_o    (scaled_q),
+      .error_o(scaled_error_o)
+  );
+
+  // Shift in one extra low bit so that bit 0 of the result is the rounding bit.
+  // This also covers shifts past the operand width without an out-of-range index.
+  always_comb begin
+    half_shifted = {scaled_q.scaled, 1'b0} >> act_shift_i;
+    rounded = (half_shifted >> 1) + RoundWidth'(half_shifted[0]);
+    act_d = (rounded > RoundWidth'(ActMax)) ? ActMax : rounded[ActWidth-1:0];
+  end
+
+  bz_par_reg #(
+      .Width(ActWidth)
+  ) u_act_reg (
+      .clk_i  (clk_i),
+      .en_i   (1'b1),
+      .d_i    (act_d),
+      .q_o    (act_o),
+      .error_o(act_error_o)
+  );
+
+  assign energy_o = energy_q.energy;
+  assign raw_o = scaled_q.raw;
+
+`ifndef SYNTHESIS
+  // a zero-suppressed channel carries neither energy nor raw value
+  a_suppressed_raw :
+  assert property (@(posedge clk_i) !keep |-> energy_d.energy == '0 && energy_d.raw == '0);
+
+  a_energy_bound :
+  assert property (@(posedge clk_i) keep |-> energy_d.energy >= threshold_i);
+`endif
+
+endmodule
