@@ -2,27 +2,27 @@ interface bz_tb_if (
     input logic clk
 );
 
-  logic                  rst_n;
-  logic                  fe_valid;
-  logic                  fe_first;
-  logic [191:0]          fe_data;
-  logic                  fc_valid;
-  logic [7:0]            fc_data;
-  logic                  cal_pulse;
-  logic                  scl;
-  logic                  sda_master;
-  logic                  sda_oe;
-  logic                  sda_line;
-  logic [2:0]            i2c_addr;
-  logic                  trig_valid;
-  logic                  trig_first;
-  logic [31:0]           trig_data;
-  logic                  ro_valid;
-  logic                  ro_ready;
-  logic                  ro_first;
-  logic                  ro_last;
-  logic [31:0]           ro_data;
-  longint unsigned       cycle;
+  logic                    rst_n;
+  logic                    fe_valid;
+  logic                    fe_first;
+  logic            [191:0] fe_data;
+  logic                    fc_valid;
+  logic            [  7:0] fc_data;
+  logic                    cal_pulse;
+  logic                    scl;
+  logic                    sda_master;
+  logic                    sda_oe;
+  logic                    sda_line;
+  logic            [  2:0] i2c_addr;
+  logic                    trig_valid;
+  logic                    trig_first;
+  logic            [ 31:0] trig_data;
+  logic                    ro_valid;
+  logic                    ro_ready;
+  logic                    ro_first;
+  logic                    ro_last;
+  logic            [ 31:0] ro_data;
+  longint unsigned         cycle;
 
   // open-drain sda, the target only pulls low
   assign sda_line = sda_master & ~sda_oe;

@@ -1,0 +1,17 @@
+`ifndef BZ_PATHS_SVH
+`define BZ_PATHS_SVH
+
+// golden sram, one 22-bit codeword per parameter address
+`define BZ_GOLDEN_MEM dut.u_store.u_golden.mem
+
+// latency buffer quarter banks and metadata
+`define BZ_BANK_MEM(q) dut.u_buffer.u_bank[q].u_ram.mem
+`define BZ_META_MEM dut.u_buffer.u_meta.mem
+
+// triplicated registers, copy k is <path>.g_copy[k].value_q
+`define BZ_TMR_NUMBERS dut.u_timing.u_numbers
+`define BZ_TMR_CFG dut.u_regfile.u_cfg
+`define BZ_TMR_QUEUE dut.u_readout.u_accept_ctrl.u_queue
+`define BZ_TMR_SWEEP dut.u_store.u_sweep
+
+`endif

@@ -1,0 +1,1171 @@
+package bz_tb_pkg;
+
+  import bz_pkg::*;
+  import bz_model_pkg::*;
+
+  localparam int unsigned TriggerLatency = 32;
+  localparam int unsigned SlotCycles = 4;
+  localparam int unsigned DataRecordWords = 27;
+
+  typedef enum int {
+    StateConfig  = 0,
+    StateRun     = 1,
+    StateUnknown = 2
+  } block_state_e;
+
+  typedef enum int {
+    FaultNone           = 0,
+    FaultMissingWord    = 1,
+    FaultFirstMisplaced = 2,
+    FaultNoFrame        = 3
+  } frame_fault_e;
+
+  // link helpers
+
+  function automatic logic [7:0] fc_encode(input logic [3:0] code);
+    logic [7:0] word;
+    word[1] = code[0] ^ code[1] ^ code[3];
+    word[2] = code[0] ^ code[2] ^ code[3];
+    word[3] = code[0];
+    word[4] = code[1] ^ code[2] ^ code[3];
+    word[5] = code[1];
+    word[6] = code[2];
+    word[7] = code[3];
+    word[0] = ^word[7:1];
+    return word;
+  endfunction
+
+  // 0 good, 1 corrected, 2 uncorrectable
+  function automatic int fc_decode(input logic [7:0] word, output logic [3:0] code);
+    int syndrome;
+    logic parity;
+    logic [7:0] fixed;
+    syndrome = 4 * (word[4] ^ word[5] ^ word[6] ^ word[7]) + 2 * (word[2] ^ word[3] ^ word[6] ^ word[7])
+        + (word[1] ^ word[3] ^ word[5] ^ word[7]);
+    parity = ^word;
+    fixed = word;
+    code = {word[7], word[6], word[5], word[3]};
+    if (!parity && syndrome == 0) return 0;
+    if (parity) begin
+      fixed[syndrome] = ~fixed[syndrome];
+      code = {fixed[7], fixed[6], fixed[5], fixed[3]};
+      return 1;
+    end
+    return 2;
+  endfunction
+
+  function automatic logic [7:0] crc8_step(input logic [7:0] crc, input logic bit_in);
+    logic feedback;
+    feedback = crc[7] ^ bit_in;
+    crc = {crc[6:0], 1'b0};
+    if (feedback) crc = crc ^ Crc8Poly;
+    return crc;
+  endfunction
+
+  function automatic logic [7:0] crc8_frame(input logic [127:0] frame);
+    logic [7:0] crc;
+    crc = Crc8Init;
+    for (int i = 127; i >= 8; i--) crc = crc8_step(crc, frame[i]);
+    return crc;
+  endfunction
+
+  function automatic logic [15:0] crc16_word(input logic [15:0] crc, input logic [31:0] word,
+                                             input int bits);
+    logic feedback;
+    for (int i = 31; i > 31 - bits; i--) begin
+      feedback = crc[15] ^ word[i];
+      crc = {crc[14:0], 1'b0};
+      if (feedback) crc = crc ^ Crc16Poly;
+    end
+    return crc;
+  endfunction
+
+  // small deterministic generator, independent of thread order
+  class bz_rng;
+    logic [63:0] state;
+
+    function new(input longint unsigned seed);
+      state = 64'(seed) ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 1;
+      void'(next());
+    endfunction
+
+    function int unsigned next();
+      state = state ^ (state << 13);
+      state = state ^ (state >> 7);
+      state = state ^ (state << 17);
+      return state[47:16];
+    endfunction
+
+    function int unsigned below(input int unsigned limit);
+      if (limit == 0) return 0;
+      return next() % limit;
+    endfunction
+
+    function int range(input int low, input int high);
+      return low + int'(below(32'(high - low + 1)));
+    endfunction
+
+    function bit chance(input int unsigned percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
+  // one slot as the digitizer drives it
+  // verilator lint_off UNUSEDSIGNAL
+  // class members read through handles are reported unused by lint-only
+  class bz_slot;
+    bit                   frame;
+    frame_fault_e         fault;
+    int                   fault_word;
+    logic         [767:0] samples;
+  endclass
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  // digitizer
+
+  class bz_digitizer;
+    bz_rng       rng;
+    int unsigned normal_percent     = 70;
+    int unsigned full_scale_percent = 5;
+    int unsigned saturated_percent  = 2;
+    int unsigned dead_percent       = 2;
+    int unsigned pileup_percent     = 10;
+    int unsigned fault_percent      = 0;
+
+    function new(input longint unsigned seed);
+      rng = new(seed);
+    endfunction
+
+    function logic [767:0] shower(input bit full_scale);
+      logic [767:0] vector;
+      real row_center;
+      real column_center;
+      real amplitude;
+      real width;
+      real distance;
+      int value;
+      row_center = real'(rng.below(8000)) / 1000.0;
+      column_center = real'(rng.below(8000)) / 1000.0;
+      width = 0.5 + real'(rng.below(1200)) / 1000.0;
+      amplitude = full_scale ? 6000.0 + real'(rng.below(20000)) :
+          $pow(10.0, 1.0 + real'(rng.below(2600)) / 1000.0);
+      for (int channel = 0; channel < 64; channel++) begin
+        distance = ($pow(real'(channel / 8) + 0.5 - row_center, 2) +
+                    $pow(real'(channel % 8) + 0.5 - column_center, 2));
+        value = 80 + rng.range(-12, 12) + int'(amplitude * $exp(-distance / (2.0 * width * width)));
+        if (rng.chance(pileup_percent)) value += rng.range(0, 300);
+        if (rng.chance(saturated_percent)) value = 4095;
+        if (rng.chance(dead_percent)) value = 0;
+        if (value < 0) value = 0;
+        if (value > 4095) value = 4095;
+        vector[12*channel+:12] = 12'(value);
+      end
+      return vector;
+    endfunction
+
+    function logic [767:0] noise_only();
+      logic [767:0] vector;
+      int value;
+      for (int channel = 0; channel < 64; channel++) begin
+        value = 80 + rng.range(-20, 20);
+        if (rng.chance(pileup_percent)) value += rng.range(0, 300);
+        vector[12*channel+:12] = 12'(value);
+      end
+      return vector;
+    endfunction
+
+    function logic [767:0] make_samples();
+      int unsigned pick;
+      pick = rng.below(100);
+      if (pick < full_scale_percent) return shower(1);
+      if (pick < full_scale_percent + normal_percent) return shower(0);
+      if (pick < full_scale_percent + normal_percent + 2) return {768{1'b1}};
+      if (pick < full_scale_percent + normal_percent + 4) return '0;
+      return noise_only();
+    endfunction
+
+    // fill a new slot with a frame or a random framing fault
+    function void plan(bz_slot slot);
+      slot.samples = make_samples();
+      slot.fault = FaultNone;
+      slot.fault_word = 0;
+      if (fault_percent != 0 && rng.chance(fault_percent)) begin
+        slot.fault = frame_fault_e'(1 + rng.below(3));
+        slot.fault_word = int'(rng.below(4));
+      end
+      slot.frame = (slot.fault == FaultNone);
+    endfunction
+
+    function void drive(virtual bz_tb_if vif, bz_slot slot, int phase);
+      vif.fe_valid = 1'b1;
+      vif.fe_first = (phase == 0);
+      vif.fe_data  = slot.samples[192*phase+:192];
+      case (slot.fault)
+        FaultMissingWord: if (phase == slot.fault_word) vif.fe_valid = 1'b0;
+        FaultFirstMisplaced: begin
+          if (slot.fault_word == 0) begin
+            if (phase == 0) vif.fe_first = 1'b0;
+          end else if (phase == slot.fault_word) begin
+            vif.fe_first = 1'b1;
+          end
+        end
+        FaultNoFrame: vif.fe_valid = 1'b0;
+        default: ;
+      endcase
+      if (!vif.fe_valid) vif.fe_data = {6{rng.next()}};
+    endfunction
+  endclass
+
+  // timing source, fast-command bytes scheduled by cycle
+
+  class bz_timing_source;
+    bz_rng       rng;
+    logic  [7:0] schedule[longint];
+
+    function new(input longint unsigned seed);
+      rng = new(seed);
+    endfunction
+
+    function void send_byte(input longint cycle, input logic [7:0] word);
+      schedule[cycle] = word;
+    endfunction
+
+    // byte for a command acting at slot, sent in slot - 1 at the given phase
+    function void command(input longint lock_cycle, input int slot, input logic [3:0] code,
+                          input int phase, input int flip_a = -1, input int flip_b = -1);
+      logic [7:0] word;
+      word = fc_encode(code);
+      if (flip_a >= 0) word[flip_a] = ~word[flip_a];
+      if (flip_b >= 0) word[flip_b] = ~word[flip_b];
+      send_byte(lock_cycle + longint'(SlotCycles) * longint'(slot - 1) + longint'(phase), word);
+    endfunction
+
+    function bit has_byte(input longint cycle);
+      return schedule.exists(cycle);
+    endfunction
+
+    function void drive(virtual bz_tb_if vif, input longint cycle);
+      if (schedule.exists(cycle)) begin
+        vif.fc_valid = 1'b1;
+        vif.fc_data  = schedule[cycle];
+      end else begin
+        vif.fc_valid = 1'b0;
+        vif.fc_data  = 8'(rng.next());
+      end
+    endfunction
+  endclass
+
+  // i2c master on an open-drain bus
+
+  class bz_i2c_master;
+    virtual bz_tb_if       vif;
+    bz_rng                 rng;
+    int                    bit_ns         = 1000;
+    int                    skew_ns        = 100;
+    int unsigned           glitch_percent = 0;
+    int                    glitch_ns      = 25;
+    logic            [6:0] target;
+    int unsigned           nacks;
+    int unsigned           transfers;
+
+    function new(virtual bz_tb_if bus, input longint unsigned seed);
+      vif = bus;
+      rng = new(seed);
+      target = {I2cAddrBase, 3'b000};
+    endfunction
+
+    function void set_rate(input int kbits);
+      bit_ns = 1000000 / kbits;
+    endfunction
+
+    function int low_ns();
+      return bit_ns / 2;
+    endfunction
+
+    function int high_ns();
+      return bit_ns - bit_ns / 2;
+    endfunction
+
+    function int setup_ns();
+      return (bit_ns >= 2500) ? 4700 : (bit_ns >= 1000 ? 300 : 300);
+    endfunction
+
+    task automatic wait_ns(input int delay);
+      if (delay > 0) #(delay * 1ns);
+    endtask
+
+    task automatic pulse_glitch_scl_low();
+      if (glitch_percent != 0 && rng.chance(glitch_percent)) begin
+        vif.scl = 1'b1;
+        wait_ns(glitch_ns);
+        vif.scl = 1'b0;
+      end
+    endtask
+
+    // one bit with data valid around the high phase, scl low on entry and exit
+    task automatic clock_bit(input bit value, input bit next_value, input bit has_next,
+                             output bit sampled);
+      int delay;
+      int early;
+      early = (skew_ns < 0) ? -skew_ns : 0;
+      delay = (skew_ns > 0) ? skew_ns : 0;
+      if (early == 0) begin
+        wait_ns(delay);
+        vif.sda_master = value;
+        wait_ns(low_ns() / 2 - delay);
+        pulse_glitch_scl_low();
+        wait_ns(low_ns() - low_ns() / 2);
+      end else begin
+        vif.sda_master = value;
+        wait_ns(low_ns() / 2);
+        pulse_glitch_scl_low();
+        wait_ns(low_ns() - low_ns() / 2);
+      end
+      vif.scl = 1'b1;
+      wait_ns(high_ns() / 2);
+      sampled = vif.sda_line;
+      if (glitch_percent != 0 && rng.chance(glitch_percent) && vif.sda_master) begin
+        vif.sda_master = 1'b0;
+        wait_ns(glitch_ns);
+        vif.sda_master = 1'b1;
+        wait_ns(high_ns() / 2 - glitch_ns - early);
+      end else begin
+        wait_ns(high_ns() / 2 - early);
+      end
+      if (early != 0 && has_next) vif.sda_master = next_value;
+      wait_ns(early);
+      vif.scl = 1'b0;
+    endtask
+
+    task automatic start();
+      if (vif.scl == 1'b0) begin
+        wait_ns((skew_ns > 0) ? skew_ns : 0);
+        vif.sda_master = 1'b1;
+        wait_ns(low_ns());
+        vif.scl = 1'b1;
+        wait_ns(high_ns());
+      end
+      vif.sda_master = 1'b0;
+      wait_ns(high_ns());
+      vif.scl = 1'b0;
+      transfers++;
+    endtask
+
+    task automatic stop();
+      wait_ns((skew_ns > 0) ? skew_ns : 0);
+      vif.sda_master = 1'b0;
+      wait_ns(low_ns());
+      vif.scl = 1'b1;
+      wait_ns(high_ns());
+      vif.sda_master = 1'b1;
+      wait_ns(bit_ns);
+    endtask
+
+    task automatic send_byte(input logic [7:0] value, output bit ack);
+      bit sampled;
+      for (int i = 7; i >= 0; i--) begin
+        clock_bit(value[i], (i == 0) ? 1'b1 : value[i-1], 1'b1, sampled);
+      end
+      clock_bit(1'b1, 1'b1, 1'b0, sampled);
+      ack = !sampled;
+      if (!ack) nacks++;
+    endtask
+
+    task automatic receive_byte(input bit last, output logic [7:0] value);
+      bit sampled;
+      for (int i = 7; i >= 0; i--) begin
+        clock_bit(1'b1, (i == 0) ? last : 1'b1, 1'b1, sampled);
+        value[i] = sampled;
+      end
+      clock_bit(last, 1'b1, 1'b0, sampled);
+    endtask
+
+    task automatic write_bytes(input logic [7:0] pointer, input logic [7:0] data[$], output bit ok);
+      bit ack;
+      ok = 1'b1;
+      start();
+      send_byte({target, 1'b0}, ack);
+      ok &= ack;
+      send_byte(pointer, ack);
+      ok &= ack;
+      foreach (data[i]) begin
+        send_byte(data[i], ack);
+        ok &= ack;
+      end
+      stop();
+    endtask
+
+    task automatic read_bytes(input logic [7:0] pointer, input int count,
+                              output logic [7:0] data[$], output bit ok);
+      bit ack;
+      logic [7:0] value;
+      ok   = 1'b1;
+      data = {};
+      start();
+      send_byte({target, 1'b0}, ack);
+      ok &= ack;
+      send_byte(pointer, ack);
+      ok &= ack;
+      start();
+      send_byte({target, 1'b1}, ack);
+      ok &= ack;
+      for (int i = 0; i < count; i++) begin
+        receive_byte(i == count - 1, value);
+        data.push_back(value);
+      end
+      stop();
+    endtask
+
+    task automatic write_reg8(input logic [7:0] address, input logic [7:0] value, output bit ok);
+      logic [7:0] data[$];
+      data = {value};
+      write_bytes(address, data, ok);
+    endtask
+
+    task automatic write_reg16(input logic [7:0] address, input logic [15:0] value, output bit ok);
+      logic [7:0] data[$];
+      data = {value[7:0], value[15:8]};
+      write_bytes(address, data, ok);
+    endtask
+
+    task automatic read_reg8(input logic [7:0] address, output logic [7:0] value, output bit ok);
+      logic [7:0] data[$];
+      read_bytes(address, 1, data, ok);
+      value = data[0];
+    endtask
+
+    task automatic read_reg16(input logic [7:0] address, output logic [15:0] value, output bit ok);
+      logic [7:0] data[$];
+      read_bytes(address, 2, data, ok);
+      value = {data[1], data[0]};
+    endtask
+
+    // PARAM_ADDR then a stream of PARAM_DATA low and high bytes
+    task automatic load_words(input int first, input logic [15:0] words[$], output bit ok);
+      logic [7:0] data[$];
+      data = {8'(first), 8'(first >> 8)};
+      foreach (words[i]) begin
+        data.push_back(words[i][7:0]);
+        data.push_back(words[i][15:8]);
+      end
+      write_bytes(RegParamAddr, data, ok);
+    endtask
+
+    task automatic read_words(input int first, input int count, output logic [15:0] words[$],
+                              output bit ok);
+      bit ack;
+      logic [7:0] low;
+      logic [7:0] high;
+      ok = 1'b1;
+      words = {};
+      start();
+      send_byte({target, 1'b0}, ack);
+      ok &= ack;
+      send_byte(RegParamAddr, ack);
+      ok &= ack;
+      send_byte(8'(first), ack);
+      ok &= ack;
+      send_byte(8'(first >> 8), ack);
+      ok &= ack;
+      start();
+      send_byte({target, 1'b1}, ack);
+      ok &= ack;
+      for (int i = 0; i < count; i++) begin
+        receive_byte(1'b0, low);
+        receive_byte(i == count - 1, high);
+        words.push_back({high, low});
+      end
+      stop();
+    endtask
+  endclass
+
+  // trigger link receiver
+
+  // verilator lint_off UNUSEDSIGNAL
+  // class members read through handles are reported unused by lint-only
+  class bz_trig_frame;
+    int           slot;
+    logic [127:0] bits;
+    bit           data;
+    bit           suspect;
+  endclass
+  // verilator lint_on UNUSEDSIGNAL
+
+  class bz_trig_rx;
+    longint               lock_cycle       = -1;
+    bit                   started;
+    int                   words;
+    int                   next_slot;
+    logic         [127:0] frame;
+    longint               word0_cycle;
+    int unsigned          errors;
+    int unsigned          frames;
+    bz_trig_frame         ready_frames[$];
+
+    function void error(input string text, input longint cycle);
+      errors++;
+      if (errors <= 20) $display("ERROR trig rx cycle %0d: %s", cycle, text);
+    endfunction
+
+    function void restart();
+      lock_cycle = -1;
+      started = 0;
+      words = 0;
+      next_slot = 0;
+    endfunction
+
+    function void sample (virtual bz_tb_if vif, input longint cycle);
+      bz_trig_frame decoded;
+      longint first_cycle;
+      if (lock_cycle < 0) begin
+        if (vif.trig_valid !== 1'b0) error("trig_valid_o high before any slot", cycle);
+        return;
+      end
+      first_cycle = lock_cycle + 3 + longint'(TriggerLatency);
+      if (!started) begin
+        if (cycle < first_cycle) begin
+          if (vif.trig_valid !== 1'b0) error("trig_valid_o high before slot 0 is due", cycle);
+          return;
+        end
+        if (vif.trig_valid !== 1'b1) begin
+          error("slot 0 frame not on time", cycle);
+          started = 1;
+          return;
+        end
+        started = 1;
+      end
+      if (vif.trig_valid !== 1'b1) begin
+        error("trig_valid_o dropped after lock", cycle);
+        words = 0;
+        return;
+      end
+      if ((cycle - first_cycle) % 4 == 0) begin
+        if (vif.trig_first !== 1'b1) error("trig_first_o missing on word 0", cycle);
+        words = 0;
+        word0_cycle = cycle;
+      end else if (vif.trig_first !== 1'b0) begin
+        error("trig_first_o high off word 0", cycle);
+      end
+      frame[127-32*words-:32] = vif.trig_data;
+      words++;
+      if (words == 4) begin
+        decoded = new();
+        decoded.slot = int'((word0_cycle - first_cycle) / 4);
+        decoded.bits = frame;
+        decoded.data = (frame[127:126] == TrigHeaderData);
+        decoded.suspect = frame[9];
+        if (crc8_frame(frame) != frame[7:0])
+          error($sformatf("crc-8 mismatch on slot %0d", decoded.slot), cycle);
+        if (decoded.slot != next_slot) error("trigger slot out of order", cycle);
+        next_slot = decoded.slot + 1;
+        frames++;
+        ready_frames.push_back(decoded);
+        words = 0;
+      end
+    endfunction
+  endclass
+
+  // readout link receiver
+
+  class bz_ro_rx;
+    bz_rng              rng;
+    int unsigned        ready_percent     = 100;
+    longint             stall_from        = -1;
+    longint             stall_until       = -1;
+    bit                 ready_now;
+    bit                 held;
+    logic        [33:0] held_word;
+    logic        [31:0] words        [$];
+    int unsigned        errors;
+    int unsigned        records;
+
+    function new(input longint unsigned seed);
+      rng = new(seed);
+    endfunction
+
+    function void error(input string text, input longint cycle);
+      errors++;
+      if (errors <= 20) $display("ERROR ro rx cycle %0d: %s", cycle, text);
+    endfunction
+
+    function void restart();
+      words = {};
+      held  = 0;
+    endfunction
+
+    // structure and crc-16 of one record, independent of the model
+    function void parse(input longint cycle);
+      logic [15:0] crc;
+      logic [ 3:0] kind;
+      int          expected_length;
+      kind = words[0][31:28];
+      crc  = Crc16Init;
+      for (int i = 0; i < words.size() - 1; i++) crc = crc16_word(crc, words[i], 32);
+      crc = crc16_word(crc, words[words.size()-1], 16);
+      if (crc != words[words.size()-1][15:0]) error("crc-16 mismatch", cycle);
+      if (words[words.size()-1][27:16] != 0) error("trailer bits 27:16 not zero", cycle);
+      if (kind != RecData && kind != RecNoData && kind != RecEmpty)
+        error($sformatf("unknown record type %h", kind), cycle);
+      expected_length = (kind == RecData) ? DataRecordWords : ShortRecordWords;
+      if (words.size() != expected_length)
+        error($sformatf("record of type %h has %0d words", kind, words.size()), cycle);
+      if (kind == RecData) begin
+        if (words[0][25:24] != 0) error("header bits 25:24 not zero", cycle);
+        if (words.size() > 1 && words[1][16:0] != 0) error("tag bits 16:0 not zero", cycle);
+      end else begin
+        if (words[0][27:24] != 0) error("short record header bits 27:24 not zero", cycle);
+        if (words[words.size()-1][31:16] != 0) error("short record trailer flags set", cycle);
+      end
+      records++;
+    endfunction
+
+    // outputs of this cycle, with ro_ready_i as driven for it
+    function void sample (virtual bz_tb_if vif, input longint cycle);
+      logic [33:0] word;
+      word = {vif.ro_first, vif.ro_last, vif.ro_data};
+      if (held) begin
+        if (vif.ro_valid !== 1'b1) error("ro_valid_o dropped before transfer", cycle);
+        else if (word !== held_word) error("readout word changed before transfer", cycle);
+      end
+      held = 0;
+      if (vif.ro_valid !== 1'b1) return;
+      if (!ready_now) begin
+        held = 1;
+        held_word = word;
+        return;
+      end
+      if (vif.ro_first === 1'b1) begin
+        if (words.size() != 0) error("ro_first_o inside a record", cycle);
+        words = {};
+      end else if (words.size() == 0) begin
+        error("record without ro_first_o", cycle);
+        return;
+      end
+      words.push_back(vif.ro_data);
+      if (vif.ro_last === 1'b1) begin
+        parse(cycle);
+        words = {};
+      end else if (words.size() > DataRecordWords) begin
+        error("record longer than 27 words", cycle);
+        words = {};
+      end
+    endfunction
+
+    // ro_ready_i for this cycle, driven before the outputs are sampled
+    function void drive(virtual bz_tb_if vif, input longint cycle);
+      if (cycle >= stall_from && cycle < stall_until) ready_now = 0;
+      else ready_now = rng.chance(ready_percent);
+      vif.ro_ready = ready_now;
+    endfunction
+  endclass
+
+  // testbench environment, stepped once per cycle at the falling clock edge
+
+  class bz_env;
+    virtual bz_tb_if        vif;
+    bz_digitizer            digitizer;
+    bz_timing_source        timing;
+    bz_i2c_master           i2c;
+    bz_trig_rx              trig_rx;
+    bz_ro_rx                ro_rx;
+    bz_model_params         params;
+    bz_chain_model          chain;
+    bz_reg_model            regs;
+
+    longint                 lock_cycle                       = -1;
+    longint                 inputs_from                      = 0;
+    longint                 reset_until                      = 0;
+    longint                 frames_from                      = -1;
+    longint                 junk_until                       = -1;
+    bz_slot                 forced[int];
+    bz_slot                 current;
+    bz_slot_in              slot_in;
+    int                     slot_number;
+
+    longint                 uncertain_first             [$];
+    longint                 uncertain_last              [$];
+    longint                 loose_first                 [$];
+    longint                 loose_last                  [$];
+    longint                 cal_seen                    [$];
+    bit              [ 3:0] trailer_flags[int unsigned];
+    int unsigned            trailer_flags_checked;
+    longint                 pending_cycle               [$];
+    logic            [33:0] pending_word                [$];
+
+    int unsigned            errors;
+    int unsigned            frames_checked;
+    int unsigned            data_frames_checked;
+    int unsigned            suspect_frames_seen;
+    int unsigned            transfers;
+    int unsigned            records_checked;
+    int unsigned            readout_errors_seen;
+    bit                     quiet;
+
+    function new(virtual bz_tb_if bus, input longint unsigned seed);
+      vif = bus;
+      digitizer = new(seed * 7 + 1);
+      timing = new(seed * 7 + 2);
+      i2c = new(vif, seed * 7 + 3);
+      trig_rx = new();
+      ro_rx = new(seed * 7 + 4);
+      params = new();
+      params.draw(seed * 7 + 5);
+      chain = new(params);
+      regs  = new(params);
+    endfunction
+
+    function void error(input string text);
+      errors++;
+      if (errors <= 30) $display("ERROR cycle %0d: %s", vif.cycle, text);
+    endfunction
+
+    function longint now();
+      return longint'(vif.cycle);
+    endfunction
+
+    // lock-relative cycle
+    function longint relative(input longint cycle);
+      return cycle - lock_cycle;
+    endfunction
+
+    function int unsigned total_errors();
+      return errors + trig_rx.errors + ro_rx.errors + chain.readout.errors;
+    endfunction
+
+    // slots whose flight overlaps a window take either suspect value
+    function bit in_window(input longint first[$], input longint last[$], input longint slot,
+                           input int span);
+      foreach (first[i]) begin
+        if (first[i] <= slot_cycle(slot, 3) + longint'(span) && last[i] >= slot_cycle(slot, 0))
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    function int unsigned current_event();
+      return 32'(chain.readout.stream[chain.readout.stream_record].event_number);
+    endfunction
+
+    // the readout model expects clean trailers, so a record with an injected buffer error
+    // has its flags checked here and goes on to the model with them cleared
+    function void check_trailer(ref logic [33:0] word);
+      logic [15:0] crc;
+      if (word[31:28] !== trailer_flags[current_event()])
+        error($sformatf(
+              "event %0d trailer flags %b expected %b",
+              current_event(),
+              word[31:28],
+              trailer_flags[current_event()]
+              ));
+      crc = Crc16Init;
+      foreach (chain.readout.observed[i]) crc = crc16_word(crc, chain.readout.observed[i], 32);
+      crc = crc16_word(crc, 32'd0, 16);
+      word[31:0] = {16'd0, crc};
+      trailer_flags_checked++;
+    endfunction
+
+    // transfers go to the readout model once it expects a record; a no-data record can
+    // start before the model steps the slot whose accept made it
+    function void feed_readout(input bit after_step);
+      logic [33:0] word;
+      while (pending_cycle.size() > 0 &&
+             chain.readout.stream_record < chain.readout.stream.size()) begin
+        word = pending_word.pop_front();
+        if (word[32] && trailer_flags.exists(current_event())) check_trailer(word);
+        if (!chain.readout.transfer(
+                pending_cycle.pop_front(), word[31:0], word[33], word[32]
+            )) begin
+          if (readout_errors_seen < 20) $display("ERROR readout: %s", chain.readout.last_error);
+          readout_errors_seen++;
+        end
+      end
+      if (after_step && pending_cycle.size() > 0 && relative(now()) - pending_cycle[0] > 8) begin
+        error($sformatf(
+              "readout word %h at cycle %0d matches no accept", pending_word[0], pending_cycle[0]));
+        void'(pending_cycle.pop_front());
+        void'(pending_word.pop_front());
+      end
+    endfunction
+
+    function void plan_slot();
+      current = new();
+      if (forced.exists(slot_number)) begin
+        current = forced[slot_number];
+      end else begin
+        digitizer.plan(current);
+      end
+      slot_in = new();
+    endfunction
+
+    function void compare_frames();
+      bz_trig_frame frame;
+      trig_frame_t  expected;
+      trig_frame_t  mask;
+      while (trig_rx.ready_frames.size() > 0) begin
+        frame = trig_rx.ready_frames[0];
+        if (!chain.throttle_known(longint'(frame.slot))) break;
+        void'(trig_rx.ready_frames.pop_front());
+        expected = chain.frame(longint'(frame.slot));
+        mask = '1;
+        mask[7:0] = '0;
+        if (in_window(uncertain_first, uncertain_last, longint'(frame.slot), TriggerLatency - 1))
+          mask[9] = 1'b0;
+        if (expected[127:126] == TrigHeaderData && in_window(
+                loose_first, loose_last, frame.slot, TriggerLatency - 1
+            ))
+          mask[117:10] = '0;
+        if (((frame.bits ^ expected) & mask) != 0) begin
+          error($sformatf("slot %0d trigger frame %h expected %h", frame.slot, frame.bits, expected
+                ));
+        end
+        frames_checked++;
+        if (frame.data) begin
+          data_frames_checked++;
+          if (frame.suspect) suspect_frames_seen++;
+        end
+      end
+    endfunction
+
+    // one cycle: drive inputs, sample outputs, step the model at phase 3
+    function void tick();
+      longint cycle;
+      int phase;
+      cycle = now();
+      phase = 0;
+
+      if (cycle <= reset_until) begin
+        if (vif.trig_valid !== 1'b0 || vif.ro_valid !== 1'b0 || vif.cal_pulse !== 1'b0 ||
+            vif.sda_oe !== 1'b0)
+          error("output not low during reset");
+      end else begin
+        if ($isunknown(vif.sda_oe)) error("sda_oe_o unknown");
+        if ($isunknown(vif.cal_pulse)) error("cal_pulse_o unknown");
+        if (vif.cal_pulse === 1'b1) begin
+          if (lock_cycle < 0) error("cal_pulse_o before lock");
+          else cal_seen.push_back(relative(cycle));
+        end
+      end
+
+      // receivers
+      ro_rx.drive(vif, cycle);
+      if (cycle > reset_until) begin
+        trig_rx.sample(vif, cycle);
+        ro_rx.sample(vif, cycle);
+        if (vif.ro_valid === 1'b1 && ro_rx.ready_now) begin
+          transfers++;
+          pending_cycle.push_back(relative(cycle));
+          pending_word.push_back({vif.ro_first, vif.ro_last, vif.ro_data});
+          if (vif.ro_last === 1'b1) records_checked++;
+        end
+        feed_readout(0);
+      end
+
+      // lock on the first frame after reset
+      if (lock_cycle < 0 && frames_from >= 0 && cycle >= frames_from && cycle >= inputs_from) begin
+        lock_cycle = cycle;
+        trig_rx.lock_cycle = cycle;
+        slot_number = 0;
+      end
+
+      // digitizer
+      if (lock_cycle >= 0) begin
+        phase = int'((cycle - lock_cycle) % 4);
+        if (phase == 0) plan_slot();
+        digitizer.drive(vif, current, phase);
+        slot_in.valid[phase] = vif.fe_valid;
+        slot_in.first[phase] = vif.fe_first;
+        slot_in.data[phase]  = vif.fe_data;
+      end else begin
+        vif.fe_valid = (cycle < junk_until);
+        vif.fe_first = (cycle < junk_until);
+        vif.fe_data  = {6{digitizer.rng.next()}};
+      end
+
+      // timing source
+      timing.drive(vif, cycle);
+      if (vif.fc_valid) begin
+        if (lock_cycle >= 0) begin
+          slot_in.fc_bytes.push_back(vif.fc_data);
+          slot_in.fc_phases.push_back(phase);
+        end else if (cycle >= inputs_from) begin
+          chain.prelock_byte();
+        end
+      end
+
+      // model step after the slot's last cycle
+      if (lock_cycle >= 0 && phase == 3) begin
+        void'(chain.step(slot_in));
+        slot_number++;
+        feed_readout(1);
+      end
+      compare_frames();
+    endfunction
+
+    task automatic run();
+      forever begin
+        @(negedge vif.clk);
+        tick();
+      end
+    endtask
+
+    task automatic wait_cycles(input longint count);
+      repeat (count) @(negedge vif.clk);
+    endtask
+
+    task automatic wait_until(input longint cycle);
+      while (now() < cycle) @(negedge vif.clk);
+    endtask
+
+    // absolute cycle of a slot's phase
+    function longint cycle_of(input int slot, input int phase);
+      return lock_cycle + slot_cycle(longint'(slot), phase);
+    endfunction
+
+    // hard reset of the block and of every model, golden words kept
+    // reset edges come just after a falling edge, so that every tick sees a settled state
+    task automatic hard_reset(input int cycles);
+      @(negedge vif.clk);
+      #1ps;
+      vif.rst_n   = 1'b0;
+      reset_until = 64'sh7FFF_FFFF_FFFF_FFFF;
+      lock_cycle  = -1;
+      frames_from = -1;
+      trig_rx.restart();
+      ro_rx.restart();
+      chain.reset();
+      regs.reset();
+      cal_seen.delete();
+      pending_cycle.delete();
+      pending_word.delete();
+      uncertain_first.delete();
+      uncertain_last.delete();
+      loose_first.delete();
+      loose_last.delete();
+      trig_rx.ready_frames.delete();
+      timing.schedule.delete();
+      repeat (cycles) @(negedge vif.clk);
+      #1ps;
+      vif.rst_n   = 1'b1;
+      reset_until = now() + 1;
+      inputs_from = now() + 2;
+    endtask
+
+    // frames from the given cycle on, which becomes the lock cycle
+    function void start_frames(input longint cycle);
+      frames_from = cycle;
+    endfunction
+
+    // register access through i2c, mirrored in the register model
+
+    function void sync_cfg();
+      bit run_state;
+      run_state = chain.cfg.run;
+      chain.cfg = regs.cfg;
+      chain.cfg.run = run_state;
+    endfunction
+
+    task automatic reg_write(input logic [7:0] pointer, input logic [7:0] data[$]);
+      bit ok;
+      bit [7:0] model_data[$];
+      i2c.write_bytes(pointer, data, ok);
+      if (!ok) error($sformatf("i2c write at %h not acknowledged", pointer));
+      foreach (data[i]) model_data.push_back(data[i]);
+      regs.i2c_write(pointer, model_data);
+      sync_cfg();
+    endtask
+
+    task automatic reg_read(input logic [7:0] pointer, input int count, output logic [7:0] data[$]);
+      bit ok;
+      i2c.read_bytes(pointer, count, data, ok);
+      if (!ok) error($sformatf("i2c read at %h not acknowledged", pointer));
+    endtask
+
+    // read and compare with the register model, bits in mask only
+    task automatic reg_check(input logic [7:0] pointer, input int count,
+                             input logic [7:0] mask = 8'hFF);
+      logic [7:0] data[$];
+      bit [7:0] expected[$];
+      bit [7:0] none[$];
+      reg_read(pointer, count, data);
+      regs.i2c_write(pointer, none);
+      regs.i2c_read(count, expected);
+      foreach (data[i]) begin
+        if (((data[i] ^ expected[i]) & mask) != 0)
+          error($sformatf("register %h byte %0d is %h expected %h", pointer, i, data[i], expected[i]
+                ));
+      end
+    endtask
+
+    task automatic read_status(output logic [7:0] status);
+      logic [7:0] data[$];
+      reg_read(RegStatus, 1, data);
+      status = data[0];
+    endtask
+
+    // settings that suit the drawn parameters
+    task automatic write_settings(input int latency);
+      bz_cfg_t cfg;
+      logic [7:0] data[$];
+      cfg = bz_model_params::draw_cfg();
+      data = {
+        8'(latency), 8'(cfg.act_shift), 8'(cfg.conv_shift), 8'(cfg.dense_shift), 8'(cfg.esum_shift)
+      };
+      reg_write(RegLatency, data);
+    endtask
+
+    // run request; slots in flight between the request and the status showing run take
+    // either suspect value because the entry cycle depends on i2c timing
+    task automatic enter_run();
+      longint requested;
+      logic [7:0] status;
+      logic [7:0] data[$];
+      int polls;
+      requested = now();
+      if (lock_cycle >= 0) begin
+        uncertain_first.push_back(relative(requested));
+        uncertain_last.push_back(64'sh7FFF_FFFF_FFFF_FFFF);
+      end
+      data = {8'h01};
+      reg_write(RegCtrl, data);
+      polls = 0;
+      do begin
+        read_status(status);
+        polls++;
+      end while (status[1] !== 1'b1 && polls < 20);
+      if (status[1] !== 1'b1) error("run state not entered");
+      regs.enter_run();
+      if (lock_cycle >= 0) begin
+        chain.note_run(relative(now()), 1'b1);
+        uncertain_last[$] = relative(now());
+      end else begin
+        chain.note_run(-1, 1'b1);
+      end
+    endtask
+
+    task automatic leave_run();
+      longint requested;
+      logic [7:0] data[$];
+      requested = now();
+      if (lock_cycle >= 0) begin
+        chain.note_run(relative(requested), 1'b0);
+        uncertain_first.push_back(relative(requested));
+        uncertain_last.push_back(64'sh7FFF_FFFF_FFFF_FFFF);
+      end
+      data = {8'h00};
+      reg_write(RegCtrl, data);
+      if (lock_cycle >= 0) begin
+        uncertain_last[$] = relative(now());
+      end else begin
+        chain.note_run(-1, 1'b0);
+      end
+    endtask
+
+    // parameter load mirrored in the register model
+    task automatic param_load(input int first, input logic [15:0] words[$]);
+      logic [7:0] data[$];
+      data = {8'(first), 8'(first >> 8)};
+      foreach (words[i]) begin
+        data.push_back(words[i][7:0]);
+        data.push_back(words[i][15:8]);
+      end
+      reg_write(RegParamAddr, data);
+    endtask
+
+    // parameter readback compared with the register model
+    task automatic param_check(input int first, input int count);
+      logic [15:0] words[$];
+      bit [7:0] address_bytes[$];
+      bit [7:0] expected[$];
+      bit ok;
+      i2c.read_words(first, count, words, ok);
+      if (!ok) error($sformatf("parameter readback at %0d not acknowledged", first));
+      address_bytes = {8'(first), 8'(first >> 8)};
+      regs.i2c_write(RegParamAddr, address_bytes);
+      regs.i2c_read(2 * count, expected);
+      foreach (words[i]) begin
+        if (words[i] !== {expected[2*i+1], expected[2*i]})
+          error($sformatf(
+                "parameter %0d reads %h expected %h",
+                first + i,
+                words[i],
+                {
+                  expected[2*i+1], expected[2*i]
+                }
+                ));
+      end
+    endtask
+
+    // counters read in one transfer
+    task automatic read_counters(output int values[NumCounters]);
+      logic [7:0] data[$];
+      reg_read(RegCounterBase, 2 * NumCounters, data);
+      for (int i = 0; i < NumCounters; i++) values[i] = {data[2*i+1], data[2*i]};
+    endtask
+
+    // compare the counters named in the list with the models
+    task automatic check_counters(input int indices[$],
+                                  input int extra[NumCounters] = '{default: 0});
+      int values[NumCounters];
+      int expected;
+      read_counters(values);
+      foreach (indices[i]) begin
+        expected = chain.counter(indices[i]) + regs.counts[indices[i]] + extra[indices[i]];
+        if (expected > 65535) expected = 65535;
+        if (values[indices[i]] != expected)
+          error($sformatf(
+                "counter %0d is %0d expected %0d", indices[i], values[indices[i]], expected));
+        else if (!quiet) $display("counter %0d = %0d as expected", indices[i], expected);
+      end
+    endtask
+
+    // command acting at a slot
+    function void command(input int slot, input logic [3:0] code, input int phase = 0,
+                          input int flip_a = -1, input int flip_b = -1);
+      timing.command(lock_cycle, slot, code, phase, flip_a, flip_b);
+    endfunction
+
+    // cal pulses seen against the model
+    function void check_cal_pulses();
+      if (cal_seen.size() != chain.cal_pulse_cycles.size()) begin
+        error($sformatf(
+              "%0d calibration pulses seen, %0d expected",
+              cal_seen.size(),
+              chain.cal_pulse_cycles.size()
+              ));
+        return;
+      end
+      foreach (cal_seen[i]) begin
+        if (cal_seen[i] != chain.cal_pulse_cycles[i])
+          error($sformatf(
+                "calibration pulse at %0d expected at %0d", cal_seen[i], chain.cal_pulse_cycles[i]
+                ));
+      end
+    endfunction
+
+    // wait until every expected record has left, with a bound
+    task automatic drain(input int limit);
+      int waited;
+      waited = 0;
+      while (chain.readout.pending_records() > 0 && waited < limit) begin
+        @(negedge vif.clk);
+        waited++;
+      end
+      if (chain.readout.pending_records() > 0)
+        error($sformatf("%0d records still expected", chain.readout.pending_records()));
+    endtask
+
+    function bit finish(input string name, input int min_frames, input int min_records);
+      if (frames_checked < min_frames)
+        error($sformatf("only %0d trigger frames compared, %0d needed", frames_checked, min_frames
+              ));
+      if (records_checked < min_records)
+        error($sformatf("only %0d records compared, %0d needed", records_checked, min_records));
+      $display("%s: %0d trigger frames (%0d data) and %0d records compared, %0d errors", name,
+               frames_checked, data_frames_checked, records_checked, total_errors());
+      return total_errors() == 0;
+    endfunction
+  endclass
+
+endpackage
