@@ -296,7 +296,8 @@ a readback of that address into the readback register. Reading the low byte of
 PARAM_DATA latches the readback register into the read snapshot, increments
 PARAM_ADDR and starts the readback of the new address. Reading the high byte returns
 the snapshot's high byte. The readback returns the corrected golden word, and
-PARAM_STATUS shows whether it was uncorrectable. A readback of an address above
+PARAM_STATUS describes the readback register, so after a low-byte read of
+PARAM_DATA it describes the readback of the next address. A readback of an address above
 2,372 returns 0. A readback completes within 64 cycles, well inside one I2C byte.
 Readback is allowed in both states.
 
@@ -476,6 +477,8 @@ Address  Name            Access  Reset    Contents
 0x03     STATUS          RO      0x00     bit 0 locked, bit 1 run state, bit 2 run
                                           request pending, bit 3 throttle, bit 4
                                           trigger training, bit 5 weight store busy
+                                          (a load, readback or priority scrub waiting
+                                          or in flight)
 0x04     STICKY0         W1C     0x00     sticky flags 7:0
 0x05     STICKY1         W1C     0x00     sticky flags 13:8
 0x08     LATENCY         RW      64       accept latency L in slots
