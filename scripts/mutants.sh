@@ -7,21 +7,21 @@ set -u
 table=dv/mutants/table.tsv
 build=${BUILD:-build}/mutants
 
-# fixed operator list: pattern, replacement (perl syntax, applied once per line)
+# fixed operator list: pattern @@ replacement (perl regular expression, applied once per line)
 operators=(
-  ' == | != '
-  ' != | == '
-  ' && | || '
-  ' \|\| | && '
-  " 1'b1| 1'b0"
-  " 1'b0| 1'b1"
-  ' \+ 1\b| + 2'
-  ' - 1\b| - 2'
-  '!\(|('
-  ' < | > '
-  ' > | < '
-  ' & | | '
-  ' \| | & '
+  ' == @@ != '
+  ' != @@ == '
+  ' && @@ || '
+  ' \|\| @@ && '
+  " 1'b1@@ 1'b0"
+  " 1'b0@@ 1'b1"
+  ' \+ 1\b@@ + 2'
+  ' - 1\b@@ - 2'
+  '!\(@@('
+  ' < @@ > '
+  ' > @@ < '
+  ' & @@ | '
+  ' \| @@ & '
 )
 
 # unit of a file and the test that should catch a fault in it
@@ -44,7 +44,7 @@ test_of() {
 candidates() {
   # lines of logic only: no comments, declarations or assertions
   grep -nH -E " == | != | && | \|\| | 1'b[01]| \+ 1\b| - 1\b|!\(| < | > | & | \| " $1 |
-    grep -v -E ':[0-9]+:\s*//|assert|assume|property|localparam|parameter|\$display|\$error|\$fatal|<= *[^;]*;.*//' |
+    grep -v -E ':[0-9]+:\s*//|assert|assume|cover|property|disable iff|\|->|\|=>|##|\$past|\$rose|\$fell|\$stable|localparam|parameter|\$display|\$error|\$fatal' |
     grep -v -E ':[0-9]+:\s*(logic|input|output|typedef|function|int)\b'
 }
 
@@ -67,9 +67,9 @@ draw() {
       text=$(sed -n "${line}p" "$file")
       # first operator of the fixed list that applies to the line
       for op in "${operators[@]}"; do
-        pattern=${op%%|*}
-        replacement=${op#*|}
-        new=$(perl -pe "s/$pattern/$replacement/" <<< "$text")
+        pattern=${op%%@@*}
+        replacement=${op#*@@}
+        new=$(PATTERN="$pattern" REPLACEMENT="$replacement" perl -pe 's/$ENV{PATTERN}/$ENV{REPLACEMENT}/' <<< "$text")
         [ "$new" != "$text" ] && break
       done
       printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$kind" "$file" "$line" \
@@ -86,9 +86,15 @@ run_one() {
   dir=$build/$id
   rm -rf "$dir" && mkdir -p "$dir"
   git ls-files -co --exclude-standard | grep -v '^build/' | tar -cf - -T - | tar -xf - -C "$dir"
+  # a line that moved is found again by its text, if that text is unique in the file
   if ! grep -qF -- "$old" <(sed -n "${line}p" "$dir/$file"); then
-    echo "$id GONE $file:$line"
-    return
+    local matches
+    matches=$(grep -nF -- "$old" "$dir/$file" | cut -d: -f1)
+    if [ "$(wc -w <<< "$matches")" -ne 1 ]; then
+      echo "$id GONE $file:$line"
+      return
+    fi
+    line=$matches
   fi
   OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$line"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' "$dir/$file"
   local target=$test prebuild=""
