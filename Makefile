@@ -21,7 +21,7 @@ endif
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab ci accuracy synth coverage coverage-report formal formal-% unit-% top-build top-% clean
+.PHONY: all lint test elab ci accuracy mutants synth coverage coverage-report formal formal-% unit-% top-build top-% clean
 
 all: lint test elab
 
@@ -88,6 +88,13 @@ coverage:
 coverage-report:
 	python3 scripts/coverage.py --exclusions dv/coverage_exclusions.txt --minimum 90 \
 		$(wildcard $(BUILD)/coverage/*.dat)
+
+# one-line rtl faults from dv/mutants/table.tsv, each against the test that should catch it
+mutants:
+	@mkdir -p $(BUILD)
+	BUILD=$(BUILD) MUTANT_JOBS=$(PARALLEL) scripts/mutants.sh run | sort > $(BUILD)/mutants.txt
+	cat $(BUILD)/mutants.txt
+	scripts/mutants.sh verdict $(BUILD)/mutants.txt
 
 # symbiyosys proofs, one per .sby file
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))

@@ -99,11 +99,11 @@ run_one() {
   OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$line"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' "$dir/$file"
   local target=$test prebuild=""
   case "$test" in top-*) prebuild=top-build ;; esac
-  if [ -n "$prebuild" ] && ! make -C "$dir" --no-print-directory "$prebuild" BUILD=build JOBS=2 > "$dir/build.log" 2>&1; then
+  if [ -n "$prebuild" ] && ! make -C "$dir" --no-print-directory "$prebuild" BUILD=build JOBS=2 COVERAGE=0 > "$dir/build.log" 2>&1; then
     echo "$id BUILD-ERROR $test"
     return
   fi
-  make -C "$dir" --no-print-directory "$target" BUILD=build JOBS=2 > "$dir/test.log" 2>&1
+  make -C "$dir" --no-print-directory "$target" BUILD=build JOBS=2 COVERAGE=0 > "$dir/test.log" 2>&1
   local status=$?
   if [ "$status" -eq 0 ]; then
     echo "$id SURVIVED $test $file:$line"
@@ -124,5 +124,21 @@ case "${1:-}" in
     export table build
     printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_one {}'
     ;;
-  *) echo "usage: $0 draw COUNT SEED | run [ID ...]"; exit 2 ;;
+  verdict)
+    # every row killed, gone, not building, or waived (at most two waivers)
+    waived=$(sed -e 's/#.*//' dv/mutants/waivers.txt | awk 'NF { print $1 }')
+    if [ "$(wc -w <<< "$waived")" -gt 2 ]; then
+      echo "more than two waivers"
+      exit 1
+    fi
+    rows=$(tail -n +2 "$table" | wc -l)
+    results=$(grep -cE '^M[0-9]+ ' "$2")
+    killed=$(grep -c ' KILLED ' "$2")
+    survivors=$(awk '$2 == "SURVIVED" { print $1 }' "$2")
+    unwaived=$(comm -23 <(sort <<< "$survivors" | sed '/^$/d') <(sort <<< "$waived" | sed '/^$/d'))
+    echo "$rows rows, $results run, $killed killed, $(grep -c ' BUILD-ERROR ' "$2") not building," \
+      "$(grep -c ' GONE ' "$2") gone, survivors: ${survivors:-none}"
+    [ "$results" -eq "$rows" ] && [ -z "$unwaived" ]
+    ;;
+  *) echo "usage: $0 draw COUNT SEED | run [ID ...] | verdict RESULTS"; exit 2 ;;
 esac
