@@ -1,0 +1,476 @@
+`timescale 1ns / 1ps
+
+module tb_encoder;
+  import bz_pkg::*;
+
+  localparam int unsigned RequestCycle = 30;
+  localparam int unsigned MaxCycles = 60000;
+  localparam int unsigned FrameSlots = 160;
+
+  typedef int frame_t[NumChannels];
+
+  typedef enum {
+    SlotFrame,
+    SlotEmpty,
+    SlotLateFirst,
+    SlotMissingWord,
+    SlotExtraFirst
+  } slot_kind_e;
+
+  typedef struct {
+    int unsigned slot;
+    bit present;
+    int latents[NumLatents];
+    bit [NumThresholds-1:0] anomaly;
+    int esum;
+  } expect_t;
+
+  logic clk = 1'b0;
+  logic [2:0] rst_n = '0;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  always #1 clk = ~clk;
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) $fatal(1, "watchdog: test hung at cycle %0d", cycle);
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // stimulus
+  logic fe_valid = 1'b0;
+  logic fe_first = 1'b0;
+  logic [FeDataWidth-1:0] fe_data = '0;
+  bz_slot_t slot = '0;
+  bz_cfg_t cfg = '0;
+  bz_param_wr_t param_wr = '0;
+
+  // dut
+  bz_param_hit_t param_hit;
+  bz_lb_wr_t lb_wr;
+  bz_lb_meta_wr_t lb_meta_wr;
+  bz_trig_req_t trig_req;
+  bz_events_t events;
+
+  bz_encoder u_encoder (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .fe_valid_i  (fe_valid),
+      .fe_first_i  (fe_first),
+      .fe_data_i   (fe_data),
+      .slot_i      (slot),
+      .cfg_i       (cfg),
+      .param_wr_i  (param_wr),
+      .param_hit_o (param_hit),
+      .lb_wr_o     (lb_wr),
+      .lb_meta_wr_o(lb_meta_wr),
+      .trig_req_o  (trig_req),
+      .events_o    (events)
+  );
+
+  // reference parameters
+  int pedestal[NumChannels];
+  int gain[NumChannels];
+  int zs_threshold[NumChannels];
+  int scale;
+  int conv_weight[NumFilters][KernelSize][KernelSize];
+  int conv_bias[NumFilters];
+  int dense_weight[NumLatents][DenseInputs];
+  int dense_bias[NumLatents];
+  int mean[NumLatents];
+  int inv_var[NumLatents];
+  longint threshold[NumThresholds];
+
+  function automatic longint round_shift(input longint value, input int shift);
+    if (shift == 0) return value;
+    return (value + (64'sd1 <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic longint clamp(input longint value, input longint low, input longint high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  // the whole chain from samples to the request fields
+  function automatic expect_t model(input frame_t x);
+    expect_t result;
+    longint energy;
+    longint energy_sum;
+    longint act[NumChannels];
+    longint h[DenseInputs];
+    longint score;
+
+    energy_sum = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      longint d;
+      d = clamp(x[c] - pedestal[c], 0, 4095);
+      energy = clamp((d * gain[c]) >>> GainShift, 0, 65535);
+      if (energy < zs_threshold[c]) energy = 0;
+      energy_sum += energy;
+      act[c] = clamp(round_shift(energy * scale, cfg.act_shift), 0, 255);
+    end
+
+    for (int f = 0; f < NumFilters; f++) begin
+      for (int i = 0; i < ConvOutSize; i++) begin
+        for (int j = 0; j < ConvOutSize; j++) begin
+          longint y;
+          y = conv_bias[f];
+          for (int u = 0; u < KernelSize; u++) begin
+            for (int v = 0; v < KernelSize; v++) begin
+              int row;
+              int column;
+              row = 2 * i - 1 + u;
+              column = 2 * j - 1 + v;
+              if (row >= 0 && row < GridSize && column >= 0 && column < GridSize) begin
+                y += conv_weight[f][u][v] * act[row*GridSize+column];
+              end
+            end
+          end
+          h[16*f+4*i+j] = clamp(round_shift(clamp(y, 0, y), cfg.conv_shift), 0, 255);
+        end
+      end
+    end
+
+    score = 0;
+    for (int k = 0; k < NumLatents; k++) begin
+      longint z;
+      z = dense_bias[k];
+      for (int n = 0; n < DenseInputs; n++) z += dense_weight[k][n] * h[n];
+      result.latents[k] = int'(clamp(round_shift(z, cfg.dense_shift), -32, 31));
+      score += inv_var[k] * (result.latents[k] - mean[k]) * (result.latents[k] - mean[k]);
+    end
+    for (int t = 0; t < NumThresholds; t++) result.anomaly[t] = score > threshold[t];
+    result.esum = int'(clamp(energy_sum >> cfg.esum_shift, 0, 1023));
+    return result;
+  endfunction
+
+  // parameter load, one word per cycle
+  task automatic write_word(input int unsigned addr, input int value, input bit bad = 1'b0);
+    @(negedge clk);
+    param_wr.valid  = 1'b1;
+    param_wr.addr   = ParamAddrWidth'(addr);
+    param_wr.data   = ParamDataWidth'(value);
+    param_wr.parity = param_parity(ParamAddrWidth'(addr), ParamDataWidth'(value)) ^ bad;
+    @(negedge clk);
+    param_wr = '0;
+  endtask
+
+  task automatic load_model();
+    for (int c = 0; c < NumChannels; c++) begin
+      pedestal[c] = $urandom_range(300);
+      gain[c] = $urandom_range(200, 400);
+      zs_threshold[c] = ($urandom_range(3) == 0) ? $urandom_range(8000) : 0;
+      write_word(ParamPedestalBase + c, pedestal[c]);
+      write_word(ParamGainBase + c, gain[c]);
+      write_word(ParamZsThresholdBase + c, zs_threshold[c]);
+    end
+    scale = $urandom_range(8, 40);
+    write_word(ParamScaleAddr, scale);
+    for (int f = 0; f < NumFilters; f++) begin
+      for (int u = 0; u < KernelSize; u++) begin
+        for (int v = 0; v < KernelSize; v++) begin
+          conv_weight[f][u][v] = $urandom_range(80) - 30;
+          write_word(ParamConvWeightBase + 9 * f + 3 * u + v, conv_weight[f][u][v]);
+        end
+      end
+      conv_bias[f] = $urandom_range(8000) - 4000;
+      write_word(ParamConvBiasBase + f, conv_bias[f]);
+    end
+    for (int k = 0; k < NumLatents; k++) begin
+      for (int n = 0; n < DenseInputs; n++) begin
+        dense_weight[k][n] = $urandom_range(255) - 128;
+        write_word(ParamDenseWeightBase + k * DenseInputs + n, dense_weight[k][n]);
+      end
+      dense_bias[k] = $urandom_range(65535) - 32768;
+      write_word(ParamDenseBiasBase + k, dense_bias[k]);
+      mean[k] = $urandom_range(63) - 32;
+      write_word(ParamMeanBase + k, mean[k]);
+      inv_var[k] = $urandom_range(255);
+      write_word(ParamInvVarBase + k, inv_var[k]);
+    end
+    threshold[0] = 150000;
+    threshold[1] = 400000;
+    for (int t = 0; t < NumThresholds; t++) begin
+      write_word(ParamScoreThrBase + 2 * t, int'(threshold[t] & 16'hFFFF));
+      write_word(ParamScoreThrBase + 2 * t + 1, int'(threshold[t] >> 16));
+    end
+  endtask
+
+  // slot grid, as the timing unit drives it
+  int lock_cycle = -1;
+
+  always @(negedge clk) begin
+    if (lock_cycle >= 0 && cycle > lock_cycle) begin
+      int unsigned described;
+      described = (cycle - lock_cycle - 1) / WordsPerFrame;
+      slot.locked = 1'b1;
+      slot.phase = PhaseWidth'(cycle - lock_cycle);
+      slot.index = LbRowAddrWidth'(described);
+      slot.count = (described > LbRows) ? SlotCountWidth'(LbRows) : SlotCountWidth'(described);
+      slot.crossing = CrossingWidth'(described);
+      slot.period = '0;
+    end else begin
+      slot = '0;
+    end
+  end
+
+  // expected requests, and the cycles with the run flag low
+  expect_t expected[$];
+  int run_low_cycles[$];
+  int unsigned requests = 0;
+  int unsigned present_checked = 0;
+  int unsigned suspect_seen = 0;
+  int bad_word_from = -1;
+  int bad_word_to = -1;
+  int align_upset = -1;
+  int esum_upset = -1;
+
+  // monitors sample at the rising edge, because the request follows the slot grid inputs
+  always @(posedge clk) begin
+    if (!cfg.run) run_low_cycles.push_back(cycle);
+  end
+
+  // one slot of input words, with the framing faults the grid must catch
+  task automatic send_slot(input slot_kind_e kind, input frame_t x);
+    expect_t item;
+    int unsigned slot_number;
+    item = model(x);
+    item.present = (kind == SlotFrame);
+    for (int q = 0; q < WordsPerFrame; q++) begin
+      @(negedge clk);
+      if (lock_cycle < 0) lock_cycle = cycle;
+      slot_number = (cycle - lock_cycle) / WordsPerFrame;
+      fe_valid = 1'b1;
+      fe_first = (q == 0);
+      for (int j = 0; j < LanesPerWord; j++) begin
+        fe_data[SampleWidth*j+:SampleWidth] = SampleWidth'(x[LanesPerWord*q+j]);
+      end
+      case (kind)
+        SlotEmpty: fe_valid = 1'b0;
+        SlotLateFirst: fe_first = (q == 1);
+        SlotMissingWord: fe_valid = (q != 2);
+        SlotExtraFirst: fe_first = (q == 0 || q == 3);
+        default: ;
+      endcase
+    end
+    item.slot = slot_number;
+    expected.push_back(item);
+  endtask
+
+  function automatic frame_t random_frame(input int occupancy);
+    frame_t x;
+    for (int c = 0; c < NumChannels; c++) begin
+      x[c] = ($urandom_range(99) < occupancy) ? $urandom_range(4095) : $urandom_range(60);
+    end
+    return x;
+  endfunction
+
+  // request monitor
+  always @(posedge clk) begin
+    if (trig_req.valid) begin
+      requests++;
+      if (expected.size() == 0) begin
+        check(!trig_req.present, "frame present in a slot after the input stopped");
+      end else begin
+        expect_t item;
+        int unsigned word3;
+        bit suspect;
+        bit suspect_known;
+        item  = expected.pop_front();
+        word3 = lock_cycle + WordsPerFrame * item.slot + WordsPerFrame - 1;
+        check(cycle == word3 + RequestCycle, $sformatf(
+              "slot %0d request in cycle %0d after word 3, expected %0d",
+              item.slot,
+              cycle - word3,
+              RequestCycle
+              ));
+        check(trig_req.tag == TagWidth'(item.slot), $sformatf(
+              "slot %0d tag %0d", item.slot, trig_req.tag));
+        check(trig_req.present == item.present, $sformatf(
+              "slot %0d present %0b, expected %0b", item.slot, trig_req.present, item.present));
+
+        // the run flag counts from phase 0 to this cycle, and a bad weight for its use cycles
+        suspect = 1'b0;
+        foreach (run_low_cycles[i]) begin
+          if (run_low_cycles[i] >= word3 - 3 && run_low_cycles[i] <= cycle) suspect = 1'b1;
+        end
+        suspect_known = 1'b1;
+
+        // an upset in an alignment entry is seen by the next read of that entry
+        if (align_upset >= 0 && cycle >= align_upset && cycle <= align_upset + 11) suspect = 1'b1;
+        if (esum_upset >= 0 && esum_upset > word3 + 6 && esum_upset <= word3 + 13) suspect = 1'b1;
+        if (bad_word_from >= 0) begin
+          int first_use;
+          int last_use;
+          first_use = word3 + 5;
+          last_use  = word3 + 8;
+          if (last_use > bad_word_from && (bad_word_to < 0 || first_use <= bad_word_to)) begin
+            if (first_use > bad_word_from && (bad_word_to < 0 || last_use <= bad_word_to)) begin
+              suspect = 1'b1;
+            end else begin
+              suspect_known = 1'b0;
+            end
+          end
+        end
+        if (suspect_known) begin
+          check(trig_req.suspect == suspect, $sformatf(
+                "slot %0d suspect %0b, expected %0b", item.slot, trig_req.suspect, suspect));
+        end
+        if (trig_req.suspect) suspect_seen++;
+
+        if (item.present && !trig_req.suspect) begin
+          present_checked++;
+          for (int k = 0; k < NumLatents; k++) begin
+            logic signed [LatentWidth-1:0] latent;
+            latent = trig_req.latents[LatentWidth*k+:LatentWidth];
+            check(int'(latent) == item.latents[k], $sformatf(
+                  "slot %0d latent %0d is %0d, expected %0d", item.slot, k, latent, item.latents[k]
+                  ));
+          end
+          check(trig_req.anomaly == item.anomaly, $sformatf(
+                "slot %0d anomaly %b, expected %b", item.slot, trig_req.anomaly, item.anomaly));
+          check(int'(trig_req.esum) == item.esum, $sformatf(
+                "slot %0d esum %0d, expected %0d", item.slot, trig_req.esum, item.esum));
+        end
+      end
+    end
+  end
+
+  int hits_of_bad_word = 0;
+  int hits_of_other_words = 0;
+  int unsigned bad_word;
+
+  always @(posedge clk) begin
+    if (param_hit.valid && lock_cycle >= 0) begin
+      if (int'(param_hit.addr) == bad_word) hits_of_bad_word++;
+      else hits_of_other_words++;
+    end
+  end
+
+  initial begin
+    int unsigned kinds;
+    int k;
+    int n;
+
+    void'($urandom(32'h0e9c_0de5));
+    cfg = '0;
+    cfg.act_shift = 12;
+    cfg.conv_shift = 6;
+    cfg.dense_shift = 12;
+    cfg.esum_shift = 6;
+    cfg.period_len = PeriodLenReset;
+    cfg.latency = LatencyReset;
+
+    repeat (4) @(negedge clk);
+    rst_n = '1;
+    load_model();
+    repeat (3) @(negedge clk);
+    cfg.run = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // frames back to back, then framing faults mixed in
+    for (int s = 0; s < FrameSlots; s++) begin
+      slot_kind_e kind;
+      kind = SlotFrame;
+      if (s >= 40 && $urandom_range(5) == 0) kind = slot_kind_e'($urandom_range(4));
+      send_slot(kind, random_frame((s % 2 == 0) ? 20 : 90));
+    end
+
+    // single cycles in the configuration state, one in each phase, mark every slot in flight
+    fork
+      begin
+        repeat (37) @(negedge clk);
+        for (int pulse = 0; pulse < WordsPerFrame; pulse++) begin
+          cfg.run = 1'b0;
+          @(negedge clk);
+          cfg.run = 1'b1;
+          repeat (48) @(negedge clk);
+        end
+      end
+    join_none
+    for (int s = 0; s < 60; s++) send_slot(SlotFrame, random_frame(50));
+
+    // a dense weight with bad parity marks the slots that use it and is reported
+    k = $urandom_range(NumLatents - 1);
+    n = $urandom_range(DenseInputs - 1);
+    bad_word = ParamDenseWeightBase + k * DenseInputs + n;
+    fork
+      begin
+        @(negedge clk);
+        param_wr.valid  = 1'b1;
+        param_wr.addr   = ParamAddrWidth'(bad_word);
+        param_wr.data   = ParamDataWidth'(dense_weight[k][n]);
+        param_wr.parity = !param_parity(param_wr.addr, param_wr.data);
+        bad_word_from   = cycle;
+        @(negedge clk);
+        param_wr = '0;
+        repeat (40) @(negedge clk);
+        param_wr.valid = 1'b1;
+        param_wr.addr = ParamAddrWidth'(bad_word);
+        param_wr.data = ParamDataWidth'(dense_weight[k][n]);
+        param_wr.parity = param_parity(param_wr.addr, param_wr.data);
+        bad_word_to = cycle;
+        @(negedge clk);
+        param_wr = '0;
+      end
+    join_none
+    for (int s = 0; s < 30; s++) send_slot(SlotFrame, random_frame(50));
+
+    // upsets in every entry of the alignment delay and of the energy-sum delay
+    fork
+      begin
+        repeat (21) @(negedge clk);
+        for (int i = 0; i < 3; i++) begin
+          int unsigned bit_index;
+          bit_index = $urandom_range(NumLatents * LatentWidth + NumThresholds + EsumWidth - 1);
+          case (i)
+            0: u_encoder.g_align[0].u_align_reg.data_q[bit_index] ^= 1'b1;
+            1: u_encoder.g_align[1].u_align_reg.data_q[bit_index] ^= 1'b1;
+            default: u_encoder.g_align[2].u_align_reg.data_q[bit_index] ^= 1'b1;
+          endcase
+        end
+        align_upset = cycle;
+        repeat (40) @(negedge clk);
+        for (int i = 0; i < 2; i++) begin
+          int unsigned bit_index;
+          bit_index = $urandom_range(EsumRawWidth - 1);
+          if (i == 0) u_encoder.g_esum[0].u_esum_reg.data_q[bit_index] ^= 1'b1;
+          else u_encoder.g_esum[1].u_esum_reg.data_q[bit_index] ^= 1'b1;
+        end
+        esum_upset = cycle;
+        $display("upsets: alignment entries in cycle %0d, energy-sum entries in cycle %0d",
+                 align_upset, esum_upset);
+      end
+    join_none
+    for (int s = 0; s < 30; s++) send_slot(SlotFrame, random_frame(50));
+
+    // the input stops, and the slots go on without frames
+    for (int s = 0; s < 12; s++) send_slot(SlotEmpty, random_frame(0));
+    fe_valid = 1'b0;
+    repeat (RequestCycle + 8) @(negedge clk);
+
+    check(expected.size() == 0, $sformatf("%0d slots without a request", expected.size()));
+    check(present_checked > 150, $sformatf("only %0d frames compared", present_checked));
+    check(suspect_seen >= 36 && suspect_seen < 80, $sformatf("%0d suspect slots", suspect_seen));
+    check(hits_of_bad_word >= 8, $sformatf("%0d reports of the bad word", hits_of_bad_word));
+    check(hits_of_other_words == 0, $sformatf("%0d reports of good words", hits_of_other_words));
+    $display("lock in cycle %0d", lock_cycle);
+    $display("requests %0d, frames compared %0d, suspect %0d, checks %0d, errors %0d", requests,
+             present_checked, suspect_seen, checks, errors);
+    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
