@@ -516,7 +516,7 @@ request.
 In the configuration state loads and settings are accepted, golden single-bit
 errors are corrected but not written back, and every trigger frame of a slot in
 flight during any cycle of the configuration state is marked suspect. A slot is in
-flight from its phase 0 to cycle 31. In the run state loads and setting writes are
+flight from its phase 0 to cycle 30. In the run state loads and setting writes are
 refused and corrected golden words are written back.
 
 Flags and counters

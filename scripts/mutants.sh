@@ -86,15 +86,16 @@ run_one() {
   dir=$build/$id
   rm -rf "$dir" && mkdir -p "$dir"
   git ls-files -co --exclude-standard | grep -v '^build/' | tar -cf - -T - | tar -xf - -C "$dir"
-  # a line that moved is found again by its text, if that text is unique in the file
+  # a line that moved is found again by its text, taking the match nearest its old place
   if ! grep -qF -- "$old" <(sed -n "${line}p" "$dir/$file"); then
-    local matches
-    matches=$(grep -nF -- "$old" "$dir/$file" | cut -d: -f1)
-    if [ "$(wc -w <<< "$matches")" -ne 1 ]; then
+    local nearest
+    nearest=$(grep -nF -- "$old" "$dir/$file" | cut -d: -f1 |
+      awk -v want="$line" '{ d = $1 - want; if (d < 0) d = -d; if (best == "" || d < best) { best = d; n = $1 } } END { print n }')
+    if [ -z "$nearest" ]; then
       echo "$id GONE $file:$line"
       return
     fi
-    line=$matches
+    line=$nearest
   fi
   OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$line"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' "$dir/$file"
   local target=$test prebuild=""

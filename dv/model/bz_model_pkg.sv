@@ -1018,8 +1018,8 @@ package bz_model_pkg;
       if (!history.exists(slot_number) || history[slot_number].final_flags) return;
       out = history[slot_number];
       out.final_flags = 1'b1;
-      out.suspect = config_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 31);
-      out.suspect_open = open_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 31);
+      out.suspect = config_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 30);
+      out.suspect_open = open_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 30);
       out.raw_suspect = config_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 8);
       out.raw_suspect_open =
           open_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 8);
@@ -1100,7 +1100,7 @@ package bz_model_pkg;
       out.raw = out.enc.raw_vector();
 
       // flags from the configuration state so far, final once the slot has left flight
-      out.suspect = config_during(slot_cycle(slot, 0), slot_cycle(slot, 3) + 31);
+      out.suspect = config_during(slot_cycle(slot, 0), slot_cycle(slot, 3) + 30);
       out.raw_suspect = config_during(slot_cycle(slot, 0), slot_cycle(slot, 3) + 8);
 
       // trigger frame

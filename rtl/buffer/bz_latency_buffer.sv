@@ -195,7 +195,8 @@ module bz_latency_buffer
   logic [Banks-1:0] read_mask_q;
   logic reset_n;
 
-  assign reset_n = &rst_ni;
+  // shadow state follows the voted reset, so one false reset copy does not clear it
+  assign reset_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
 
   always_ff @(posedge clk_i) begin
     if (!reset_n) begin

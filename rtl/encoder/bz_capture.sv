@@ -16,6 +16,7 @@ module bz_capture
     output logic                                            act_suspect_o,
     output logic           [EsumRawWidth-1:0]               esum_o,
     output logic                                            esum_valid_o,
+    output logic                                            esum_suspect_o,
     output logic                                            framing_valid_o,
     output logic                                            framing_ok_o,
     output bz_lb_wr_t                                       lb_wr_o,
@@ -505,6 +506,7 @@ module bz_capture
   assign act_valid_o = side5_q.valid;
   assign act_suspect_o = side5_q.valid && act_suspect_now;
   assign esum_valid_o = meta_pending_q[0];
+  assign esum_suspect_o = esum_valid_o && esum_error;
 
   assign lb_wr_o.valid = side4_q.valid;
   assign lb_wr_o.row = side4_q.row;

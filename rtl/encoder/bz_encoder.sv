@@ -66,6 +66,7 @@ module bz_encoder
   logic act_suspect;
   logic [EsumRawWidth-1:0] esum_raw;
   logic esum_valid;
+  logic esum_suspect;
   logic framing_valid;
   logic framing_ok;
   bz_param_hit_t capture_hit;
@@ -87,6 +88,7 @@ module bz_encoder
       .act_suspect_o  (act_suspect),
       .esum_o         (esum_raw),
       .esum_valid_o   (esum_valid),
+      .esum_suspect_o (esum_suspect),
       .framing_valid_o(framing_valid),
       .framing_ok_o   (framing_ok),
       .lb_wr_o        (lb_wr_o),
@@ -142,8 +144,10 @@ module bz_encoder
       .events_o         (dense_events)
   );
 
-  // energy sum, held from cycle 6 to cycle 13 in two entries used in turn
+  // energy sum, held from cycle 6 to cycle 13 in two entries used in turn, with
+  // the capture register's own parity verdict kept beside it
   logic [EsumEntries-1:0][EsumRawWidth-1:0] esum_held;
+  logic [EsumEntries-1:0] esum_held_suspect;
   logic [EsumEntries-1:0] esum_held_error;
   logic esum_pointer_q;
   logic esum_pointer_mismatch;
@@ -154,12 +158,12 @@ module bz_encoder
 
   for (genvar i = 0; i < EsumEntries; i++) begin : g_esum
     bz_par_reg #(
-        .Width(EsumRawWidth)
+        .Width(EsumRawWidth + 1)
     ) u_esum_reg (
         .clk_i  (clk_i),
         .en_i   (esum_write && (esum_pointer_q == 1'(i))),
-        .d_i    (esum_raw),
-        .q_o    (esum_held[i]),
+        .d_i    ({esum_suspect, esum_raw}),
+        .q_o    ({esum_held_suspect[i], esum_held[i]}),
         .error_o(esum_held_error[i])
     );
   end
@@ -176,7 +180,8 @@ module bz_encoder
       .mismatch_o(esum_pointer_mismatch)
   );
 
-  assign esum_error = latents_valid && esum_held_error[esum_pointer_q];
+  assign esum_error = latents_valid &&
+      (esum_held_error[esum_pointer_q] || esum_held_suspect[esum_pointer_q]);
 
   // scorer
   logic [NumLatents-1:0][LatentWidth-1:0] score_latents;
@@ -373,7 +378,8 @@ module bz_encoder
   // events
   always_comb begin
     events_o = capture_events | conv_events | dense_events | scorer_events;
-    events_o.parity_hit = events_o.parity_hit || esum_error || (request && request_error);
+    events_o.parity_hit = events_o.parity_hit || (latents_valid && esum_held_error[esum_pointer_q]) ||
+        (request && request_error);
     events_o.tmr_mismatch = events_o.tmr_mismatch || esum_pointer_mismatch ||
         align_pointer_mismatch || run_count_mismatch || records_mismatch || hit_mismatch;
   end

@@ -161,7 +161,8 @@ module bz_accept_ctrl
   logic popped_any_q;
   logic [EventNumberWidth-1:0] pop_distance;
 
-  assign reset_n = &rst_ni;
+  // shadow state follows the voted reset, so one false reset copy does not clear it
+  assign reset_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
   assign pop_distance = head_event_o - last_popped_q;
 
   always_ff @(posedge clk_i) begin

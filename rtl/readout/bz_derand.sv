@@ -111,7 +111,8 @@ module bz_derand
   logic reset_n;
   logic [DerandEntries-1:0][Rows-1:0] filled_q;
 
-  assign reset_n = &rst_ni;
+  // shadow state follows the voted reset, so one false reset copy does not clear it
+  assign reset_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
 
   // rows written since the entry was last allocated
   always_ff @(posedge clk_i) begin

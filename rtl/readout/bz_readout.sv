@@ -146,7 +146,8 @@ module bz_readout
 `ifndef SYNTHESIS
   logic reset_n;
 
-  assign reset_n = &rst_ni;
+  // shadow state follows the voted reset, so one false reset copy does not clear it
+  assign reset_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
 
   // accepts arrive in phase 1 only, one per slot
   a_accept_phase :

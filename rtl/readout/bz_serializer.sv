@@ -376,7 +376,8 @@ module bz_serializer
 `ifndef SYNTHESIS
   logic reset_n;
 
-  assign reset_n = &rst_ni;
+  // shadow state follows the voted reset, so one false reset copy does not clear it
+  assign reset_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
 
   // a word waits on the link unchanged until it is taken
   logic [RoWidth+1:0] link_word;

@@ -595,24 +595,31 @@ module tb_dense;
 
     // bad dense bias, mean, inverse variance and threshold words
     k = $urandom_range(NumLatents - 1);
+    events_before = parity_events;
     set_dense_bias(k, 100, 1'b1);
     send_slot(random_frame());
     drain();
     expect_hits(ParamDenseBiasBase + k, "dense bias");
+    check(parity_events > events_before, "parity event for a bad dense bias");
     set_dense_bias(k, 100);
 
+    // each bad word alone must raise the parity event
     k = $urandom_range(NumLatents - 1);
+    events_before = parity_events;
     set_mean(k, 3, 1'b1);
     send_slot(random_frame());
     drain();
     expect_hits(ParamMeanBase + k, "mean");
+    check(parity_events > events_before, "parity event for a bad mean");
     set_mean(k, 3);
 
     k = $urandom_range(NumLatents - 1);
+    events_before = parity_events;
     set_inv_var(k, 77, 1'b1);
     send_slot(random_frame());
     drain();
     expect_hits(ParamInvVarBase + k, "inverse variance");
+    check(parity_events > events_before, "parity event for a bad inverse variance");
     set_inv_var(k, 77);
 
     for (int t = 0; t < NumThresholds; t++) begin
