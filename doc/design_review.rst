@@ -24,7 +24,8 @@ Findings of the first review
        so the previous occupant's data leaves under a good CRC.
      - high
      - A descriptor becomes visible only when all five rows of its entry are written.
-     - TBD
+     - ``unit-readout`` (single accept into an empty derandomizer, assertion that no
+       unwritten row is read), ``top-readout``
    * - R2
      - L = 250 with accepts in three consecutive slots. The third record's metadata
        would be looked up after its row has been rewritten by a frame 256 crossings
@@ -32,7 +33,8 @@ Findings of the first review
      - high
      - The metadata word is read during the copy and stored, still SECDED-coded,
        beside the data in the derandomizer.
-     - TBD
+     - ``unit-readout`` and ``top-latency`` (L = 250 with accepts in consecutive slots,
+       tags checked)
    * - R3
      - An upset in a pedestal word. The trigger frame is flagged, but the stored raw
        value is wrong and its record would leave with clean SECDED and CRC. The same
@@ -40,7 +42,9 @@ Findings of the first review
      - high
      - A raw-suspect bit in the metadata (capture parity hits and the configuration
        state during capture), flagged in the record header.
-     - TBD
+     - ``unit-capture`` (raw suspect for bad pedestal, gain and threshold words and
+       capture registers), ``unit-readout`` (header flag), ``top-main`` (records
+       of slots captured in the configuration state)
    * - R4
      - An I2C controller changes SDA with zero hold time. The synchronizers put the
        SDA edge one sample before the SCL edge, and the target sees a repeated START
@@ -48,14 +52,16 @@ Findings of the first review
      - high
      - START and STOP qualify only with filtered SCL high in the sample before the SDA
        edge and in the three samples after it.
-     - TBD
+     - ``unit-slowctrl`` and ``top-i2c`` (zero hold time and one cycle of skew either
+       way at 1 Mbit/s)
    * - R5
      - The readout link stalls for 1,100 cycles with an accept in every slot. 267
        accepts are dropped, and an 8-bit drop count loses 12 empty records.
      - high
      - 16-bit drop counts on the youngest entry, a stated bound of 65,535 drops per
        entry, and a lost-record counter and flag beyond it.
-     - TBD
+     - ``unit-readout`` (1,100 stalled cycles), ``top-stall`` (1,200), ``top-lost``
+       (65,543 drops)
    * - R6
      - A load of word W one cycle after the sweep reads W with a golden single-bit
        error. The write-back of the old corrected value lands after the load and
@@ -63,14 +69,15 @@ Findings of the first review
      - high
      - Write-backs only in the run state, where loads are refused, and a load cancels
        any queued or in-flight write-back of its address.
-     - TBD
+     - ``unit-store`` (load in the cycle after the sweep reads a word with a single-bit
+       error, then readback)
    * - R7
      - A hard reset in mid-traffic. An accept after lock targets a row that still
        holds a frame from before the reset and sends it as a normal record.
      - high
      - An accept whose target slot precedes the lock gets a no-data record (rule
        refined by case S4 below).
-     - TBD
+     - ``unit-readout``, ``top-reset``
    * - R8
      - An upset in the address of the scrubber's broadcast write sends word 0x108's
        data to word 0x100 with matching parity, so about 637 frames use a wrong weight
@@ -78,20 +85,23 @@ Findings of the first review
      - high
      - The parity bit covers data and address and is checked against each bank's
        hard-wired addresses.
-     - TBD
+     - ``top-param_upset`` (address bit of the broadcast write forced for one cycle),
+       ``unit-capture`` (parity with the address)
    * - R9
      - The score reaches 16,193,520 while a 16-bit threshold stops at 65,535.
      - high
      - 24-bit score and thresholds, each threshold in two parameter words (2,373
        words, interruption budget 187).
-     - TBD
+     - ``unit-dense`` (thresholds above 16 bits, score of 16,193,520), ``top-vectors``
+       (THR[1] above 65,535)
    * - R10
      - Upsets in the 20,000 unprotected encoder pipeline flops give wrong frames
        without a flag.
      - high
      - Every datapath pipeline register is a parity group of at most 32 bits that
        sets suspect on its slot or flags its record.
-     - TBD
+     - directed flips of datapath registers in ``unit-capture``, ``unit-conv``,
+       ``unit-dense`` and ``unit-encoder``; the random campaign is not run yet
    * - R11
      - A working word fails parity every slot while its golden copy is
        uncorrectable, and its priority scrubs spend the whole budget. Loads and
@@ -101,7 +111,8 @@ Findings of the first review
      - 16 budget units reserved for slow control, priority requests for an
        uncorrectable address dropped until it is reloaded, one queue entry per
        address, and the run state entered only with empty load and scrub queues.
-     - TBD
+     - ``unit-store`` (uncorrectable word with a bad working copy under loads, round
+       bound measured on every round)
 
 Cases of the second review
 --------------------------
@@ -122,7 +133,8 @@ Cases of the second review
      - high
      - Three independent synchronizers, copy k of every triplicated register reset by
        synchronizer k, and single reset flops driven by their majority.
-     - ``unit-common`` (one synchronizer upset, one copy falsely reset)
+     - ``unit-common`` (one synchronizer upset, one copy falsely reset),
+       ``top-reset_sync_upset``
    * - S2
      - ``rst_ni`` falls just before the edge of a golden SRAM write. The address flops
        clear while write enable and data are still seen, so a codeword lands at
@@ -130,7 +142,8 @@ Cases of the second review
      - high
      - The weight store's reset also asserts on a clock edge, so the SRAM is
        deselected on an edge before the logic feeding it is reset.
-     - TBD
+     - ``unit-store`` (reset in mid-traffic with a load in flight, golden contents
+       checked)
    * - S3
      - A sweep read of golden word A, which holds a double error, is in flight when a
        load of A clears its bad mark. The stale uncorrectable result marks A again and
@@ -138,11 +151,11 @@ Cases of the second review
      - high
      - A load cancels the error result of any in-flight read of its address, and a
        scrub queued by a load is never dropped.
-     - TBD
+     - ``unit-store`` (every offset of a load around the stale read)
    * - S4
      - L = 32 and an accept acting at slot 32 after lock. Comparing L with the count of
        slots written gives a no-data record for frame 0, which is in the buffer.
      - high
      - L is compared with the accepting slot's own number since lock, saturated at
        256, and no data is returned only when L is greater.
-     - TBD
+     - ``unit-readout`` (L = 32 accept at slot 32 returns frame 0)
