@@ -8,12 +8,12 @@ function automatic void up_draw_strong(bz_rng rng);
   end
   env.params.words[ParamScaleAddr] = 16'(rng.range(100, 255));
   for (int i = 0; i < 72; i++)
-    env.params.words[ParamConvWeightBase+i] = 16'(rng.chance(50) ? rng.range(100, 127) :
-                                                                     rng.range(-128, 127));
+  env.params.words[ParamConvWeightBase+i] =
+      16'(rng.chance(50) ? rng.range(100, 127) : rng.range(-128, 127));
   for (int f = 0; f < NumFilters; f++)
-    env.params.words[ParamConvBiasBase+f] = 16'(rng.range(-32768, 32767));
+  env.params.words[ParamConvBiasBase+f] = 16'(rng.range(-32768, 32767));
   for (int i = 0; i < NumLatents * DenseInputs; i++)
-    env.params.words[ParamDenseWeightBase+i] = 16'(rng.range(-128, 127));
+  env.params.words[ParamDenseWeightBase+i] = 16'(rng.range(-128, 127));
   for (int k = 0; k < NumLatents; k++) begin
     env.params.words[ParamDenseBiasBase+k] = 16'(rng.range(-32768, 32767));
     env.params.words[ParamMeanBase+k] = 16'(rng.range(-32, 31));
@@ -68,7 +68,7 @@ task automatic test_full_scale();
   slots = 1500;
   for (int slot = first_slot; slot < first_slot + slots; slot++) begin
     bz_model_frame frame;
-    bz_enc_result result;
+    bz_enc_result  result;
     env.forced[slot] = up_strong_slot(rng, int'(rng.below(4)));
     frame = new();
     for (int c = 0; c < NumChannels; c++) frame.x[c] = env.forced[slot].samples[12*c+:12];
@@ -119,8 +119,9 @@ task automatic test_full_scale();
   end
   env.wait_until(env.cycle_of(first_slot + slots + 12, 3));
   env.drain(20_000);
-  $display("full_scale: %0d frames with the energy sum at 1023, %0d latents on a rail, %0d and %0d anomaly bits",
-           esum_full, latent_rails, anomalies[0], anomalies[1]);
+  $display(
+      "full_scale: %0d frames with the energy sum at 1023, %0d latents on a rail, %0d and %0d anomaly bits",
+      esum_full, latent_rails, anomalies[0], anomalies[1]);
   if (esum_full < slots / 4)
     env.error($sformatf("only %0d frames with the energy sum at 1023", esum_full));
   if (latent_rails < slots) env.error($sformatf("only %0d saturated latents", latent_rails));

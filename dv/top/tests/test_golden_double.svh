@@ -20,7 +20,7 @@ task automatic test_golden_double();
   env.ro_rx.ready_percent = 100;
   bring_up(64);
   up_start();
-  double_index = 321;
+  double_index   = 321;
   double_address = ParamDenseWeightBase + double_index;
   single_address = ParamConvBiasBase + 3;
   env.wait_cycles(200);
@@ -34,9 +34,12 @@ task automatic test_golden_double();
   env.wait_cycles(2 * ScrubRoundCycles + 100);
   if (16'(`UP_DENSE_BANK.g_word[321].word_q) !== working_before ||
       `UP_DENSE_BANK.g_word[321].parity_q !== working_parity_before)
-    env.error($sformatf("working word %0d changed from %h to %h after a double golden error",
-                        double_address, working_before,
-                        16'(`UP_DENSE_BANK.g_word[321].word_q)));
+    env.error($sformatf(
+              "working word %0d changed from %h to %h after a double golden error",
+              double_address,
+              working_before,
+              16'(`UP_DENSE_BANK.g_word[321].word_q)
+              ));
   up_read16(up_counter_pointer(CntGoldenUncorrectable), uncorrectable);
   if (uncorrectable < 1) env.error("GOLDEN_UNCORRECTABLE did not count the double error");
   up_read16(RegBadAddr, bad_address);
@@ -54,9 +57,9 @@ task automatic test_golden_double();
 
   // load the word again in the configuration state with a value that moves the latents
   env.leave_run();
-  reloaded = 16'(-int'(env.params.dw(double_index / DenseInputs, double_index % DenseInputs)) +
-                 ((env.params.dw(double_index / DenseInputs, double_index % DenseInputs) >= 0) ?
-                     -60 : 60));
+  reloaded = 16
+      '(-int'(env.params.dw(double_index / DenseInputs, double_index % DenseInputs)) +
+        ((env.params.dw(double_index / DenseInputs, double_index % DenseInputs) >= 0) ? -60 : 60));
   up_stale_old = env.params.copy();
   load_cycle = env.now();
   up_open_window(load_cycle, 20_000);
@@ -75,15 +78,19 @@ task automatic test_golden_double();
   env.wait_cycles(2 * ScrubRoundCycles);
   up_read16(up_counter_pointer(CntGoldenUncorrectable), uncorrectable_later);
   if (uncorrectable_later != uncorrectable)
-    env.error($sformatf("GOLDEN_UNCORRECTABLE rose from %0d to %0d after the word was loaded",
-                        uncorrectable, uncorrectable_later));
+    env.error($sformatf(
+              "GOLDEN_UNCORRECTABLE rose from %0d to %0d after the word was loaded",
+              uncorrectable,
+              uncorrectable_later
+              ));
   up_read16(RegBadAddr, bad_address);
   $display("golden_double: BAD_ADDR reads %h after the load", bad_address);
   if (bad_address !== {1'b1, 3'b000, 12'(double_address)})
-    env.error($sformatf("BAD_ADDR is %h after the load, the last bad address was %0d",
-                        bad_address, double_address));
-  if (up_alt_differs == 0)
-    env.error("the loaded value changed no frame, so its use is not shown");
+    env.error(
+        $sformatf(
+        "BAD_ADDR is %h after the load, the last bad address was %0d", bad_address, double_address
+        ));
+  if (up_alt_differs == 0) env.error("the loaded value changed no frame, so its use is not shown");
 
   // single golden error in the run state: corrected, counted and written back
   up_read16(up_counter_pointer(CntGoldenCorrected), corrected_before);
@@ -92,19 +99,25 @@ task automatic test_golden_double();
   env.wait_cycles(2 * ScrubRoundCycles + 100);
   up_read16(up_counter_pointer(CntGoldenCorrected), corrected);
   if (corrected != corrected_before + 1)
-    env.error($sformatf("GOLDEN_CORRECTED went from %0d to %0d after one single error",
-                        corrected_before, corrected));
+    env.error(
+        $sformatf(
+        "GOLDEN_CORRECTED went from %0d to %0d after one single error", corrected_before, corrected
+        ));
   golden_data = env.params.words[single_address];
   #1ps;
   if (`BZ_GOLDEN_MEM[single_address] !== golden_code)
-    env.error($sformatf("golden word %0d is %h after the write-back, expected %h",
-                        single_address, `BZ_GOLDEN_MEM[single_address], golden_code));
+    env.error($sformatf(
+              "golden word %0d is %h after the write-back, expected %h",
+              single_address,
+              `BZ_GOLDEN_MEM[single_address],
+              golden_code
+              ));
   up_read8(RegSticky0, sticky);
   if (sticky[StickyGoldenCorrected] !== 1'b1)
     env.error($sformatf("GOLDEN_CORRECTED flag clear, STICKY0 %h", sticky));
 
-  $display("golden_double: %0d frames checked, %0d of them differ under the old word",
-           up_frames, up_alt_differs);
+  $display("golden_double: %0d frames checked, %0d of them differ under the old word", up_frames,
+           up_alt_differs);
   indices = {CntFramingErrors, CntParityHits};
   env.check_counters(indices);
   pass_or_fail(3000, 0);

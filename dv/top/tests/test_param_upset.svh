@@ -11,8 +11,9 @@
 `define UP_FLIP_WORD(bank, index, bit_index) \
   bank.g_word[index].word_q[(bit_index) % $bits(bank.g_word[index].word_q)] ^= 1'b1;
 
-// shared checker of the upset tests: a data frame that differs from the model must carry
-// suspect, and inside a stale window it must match either the old or the new parameters
+// frame checker shared with the upset tests included after this file: a data frame that
+// differs from the model must carry suspect, and inside a stale window it must match either
+// the old or the new parameters
 localparam int UpsetPoints = 6;
 localparam int UpsetPointAddress[UpsetPoints] = '{
     ParamPedestalBase + 37,
@@ -42,7 +43,7 @@ longint up_last_flagged_slot = -1;
 
 function automatic logic [117:10] up_expected(bz_model_params params, longint slot);
   bz_model_frame frame;
-  bz_enc_result result;
+  bz_enc_result  result;
   frame = new();
   for (int c = 0; c < NumChannels; c++) frame.x[c] = up_samples[slot][12*c+:12];
   result = bz_encoder_model::encode(params, env.chain.cfg, frame);
@@ -65,13 +66,13 @@ function automatic void up_check(longint slot, logic [127:0] frame);
 
   if (slot >= up_stale_first && slot <= up_stale_last) begin
     old_expected = up_expected(up_stale_old, slot);
-    matches_new = (frame[117:10] == expected);
-    matches_old = (frame[117:10] == old_expected);
+    matches_new  = (frame[117:10] == expected);
+    matches_old  = (frame[117:10] == old_expected);
     if (matches_old && !matches_new) begin
       up_stale_old_frames++;
       if (up_stale_switched)
-        env.error($sformatf("slot %0d uses the old parameter after a slot that used the new one",
-                            slot));
+        env.error($sformatf(
+                  "slot %0d uses the old parameter after a slot that used the new one", slot));
     end
     if (matches_new && !matches_old) begin
       up_stale_new_frames++;
@@ -194,18 +195,24 @@ task automatic up_expect_parity_fault(input string name, input longint fault_cyc
   up_read16(up_counter_pointer(CntParityHits), hits_after);
   up_read8(RegSticky0, sticky);
   if (hits_after <= hits_before)
-    env.error($sformatf("%s: PARITY_HITS %0d did not rise from %0d", name, hits_after, hits_before));
+    env.error($sformatf("%s: PARITY_HITS %0d did not rise from %0d", name, hits_after, hits_before
+              ));
   if (sticky[StickyParity] !== 1'b1)
     env.error($sformatf("%s: PARITY flag clear, STICKY0 %h", name, sticky));
   if (up_flagged <= flagged_before) env.error($sformatf("%s: no frame flagged", name));
   env.wait_until(fault_cycle + ScrubRoundCycles + 2 * TriggerLatency);
   up_read16(up_counter_pointer(CntParityHits), hits_later);
   if (hits_later != hits_after)
-    env.error($sformatf("%s: PARITY_HITS still rising (%0d then %0d), word not repaired", name,
-                        hits_after, hits_later));
-  $display("%s: PARITY_HITS %0d -> %0d, last flagged slot %0d, last wrong slot %0d (fault at slot %0d)",
-           name, hits_before, hits_after, up_last_flagged_slot, up_last_wrong_slot,
-           env.relative(fault_cycle) / 4);
+    env.error($sformatf(
+              "%s: PARITY_HITS still rising (%0d then %0d), word not repaired",
+              name,
+              hits_after,
+              hits_later
+              ));
+  $display(
+      "%s: PARITY_HITS %0d -> %0d, last flagged slot %0d, last wrong slot %0d (fault at slot %0d)",
+      name, hits_before, hits_after, up_last_flagged_slot, up_last_wrong_slot, env.relative(
+      fault_cycle) / 4);
   up_clear_sticky0(8'h1 << StickyParity);
 endtask
 
@@ -248,13 +255,14 @@ task automatic test_param_upset();
   wrong_address = target ^ (1 << 4);
   up_read16(up_counter_pointer(CntParityHits), hits);
   flagged = int'(up_flagged);
-  waited = 0;
+  waited  = 0;
   while (!(`UP_PARAM_WR.valid === 1'b1 && `UP_PARAM_WR.addr == ParamAddrWidth'(target)) &&
          waited < 2 * ScrubRoundCycles) begin
     env.wait_cycles(1);
     waited++;
   end
-  if (waited >= 2 * ScrubRoundCycles) env.error($sformatf("no broadcast write of %0d seen", target));
+  if (waited >= 2 * ScrubRoundCycles)
+    env.error($sformatf("no broadcast write of %0d seen", target));
   fault_cycle = env.now();
   up_open_window(fault_cycle, ScrubRoundCycles);
   write = `UP_PARAM_WR;
@@ -268,7 +276,8 @@ task automatic test_param_upset();
 
   // clean frames after the last round
   env.wait_cycles(400);
-  if (up_frames < 1500) env.error($sformatf("only %0d frames checked by the upset checker", up_frames));
+  if (up_frames < 1500)
+    env.error($sformatf("only %0d frames checked by the upset checker", up_frames));
   $display("param_upset: %0d faults, %0d frames checked, %0d suspect, %0d wrong and suspect",
            faults, up_frames, up_flagged, up_wrong_flagged);
   indices = {CntSuspectFrames, CntFramingErrors};

@@ -56,8 +56,8 @@ task automatic test_scrub_same_cycle();
 
   // bad parity set 0 to 3 cycles before the sweep write of the word, so that the rewrite
   // meets the datapath reads at every phase of the slot
-  broken_phases = '0;
-  broken_trials = 0;
+  broken_phases  = '0;
+  broken_trials  = 0;
   flagged_trials = 0;
   for (int target = 0; target < SameCycleWords; target++) begin
     for (int lead = 0; lead < 4; lead++) begin
@@ -72,7 +72,7 @@ task automatic test_scrub_same_cycle();
       up_wait_write(address, seen);
       if (!seen) continue;
       write_cycle = env.now();
-      broken_phases[env.relative(write_cycle) % 4] = 1'b1;
+      broken_phases[env.relative(write_cycle)%4] = 1'b1;
       broken_trials++;
       $display("scrub_same_cycle: word %0d broken %0d cycles before its rewrite in phase %0d",
                address, write_cycle - flip_cycle, env.relative(write_cycle) % 4);
@@ -83,12 +83,12 @@ task automatic test_scrub_same_cycle();
 
   // stale but well-formed working words: a new golden value by deposit, then every frame
   // must use either the old or the new value, switch once and stay unflagged; the sweep
-  // drifts against the slot grid from round to round, so trials go on until every phase
-  // has been met
+  // drifts against the slot grid from round to round, so each word is tried in two rounds
+  // and trials go on until every phase has been met
   stale_phases = '0;
   stale_trials = 0;
   for (int target = 0; target < 24 && !(target >= 8 && stale_phases == 4'hF); target++) begin
-    index = 200 + target;
+    index   = 200 + target / 2;
     address = ParamDenseWeightBase + index;
     up_wait_write(address - 100, seen);
     if (!seen) continue;
@@ -102,37 +102,40 @@ task automatic test_scrub_same_cycle();
                 ((env.params.dw(index / DenseInputs, index % DenseInputs) >= 0) ? -60 : 60));
     golden_data = value;
     #1ps;
-    `BZ_GOLDEN_MEM[address] = golden_code;
+    `BZ_GOLDEN_MEM[address]   = golden_code;
     env.params.words[address] = value;
     up_wait_write(address, seen);
     if (!seen) continue;
     if (`UP_PARAM_WR.data !== value)
-      env.error($sformatf("sweep writes %h to word %0d, the golden word is %h", `UP_PARAM_WR.data,
-                          address, value));
+      env.error(
+          $sformatf(
+          "sweep writes %h to word %0d, the golden word is %h", `UP_PARAM_WR.data, address, value));
     write_cycle = env.now();
-    stale_phases[env.relative(write_cycle) % 4] = 1'b1;
-    $display("scrub_same_cycle: stale word %0d rewritten in phase %0d", address,
-             env.relative(write_cycle) % 4);
+    stale_phases[env.relative(write_cycle)%4] = 1'b1;
+    $display("scrub_same_cycle: stale word %0d rewritten in phase %0d", address, env.relative(
+             write_cycle) % 4);
     stale_trials++;
     up_stale_last = env.relative(write_cycle) / 4 + 2;
     env.loose_last[$] = env.relative(write_cycle);
     env.wait_until(env.cycle_of(int'(up_stale_last) + 12, 3));
     up_stale_first = -1;
-    up_stale_last = -1;
+    up_stale_last  = -1;
   end
 
   env.wait_cycles(400);
   $display("scrub_same_cycle: %0d broken-word trials at phases %b, %0d of them flagged",
            broken_trials, broken_phases, flagged_trials);
-  $display("scrub_same_cycle: %0d stale-word trials at phases %b, %0d frames on the old and %0d on the new value",
-           stale_trials, stale_phases, up_stale_old_frames, up_stale_new_frames);
+  $display(
+      "scrub_same_cycle: %0d stale-word trials at phases %b, %0d frames on the old and %0d on the new value",
+      stale_trials, stale_phases, up_stale_old_frames, up_stale_new_frames);
   if (broken_trials != 4 * SameCycleWords || broken_phases != 4'hF)
     env.error($sformatf("%0d broken-word trials at phases %b", broken_trials, broken_phases));
   if (stale_trials < 8 || stale_phases != 4'hF)
     env.error($sformatf("%0d stale-word trials at phases %b", stale_trials, stale_phases));
   if (up_stale_old_frames == 0 || up_stale_new_frames == 0)
     env.error("the stale trials did not show both the old and the new value");
-  if (up_frames < 3000) env.error($sformatf("only %0d frames checked by the upset checker", up_frames));
+  if (up_frames < 3000)
+    env.error($sformatf("only %0d frames checked by the upset checker", up_frames));
   indices = {CntFramingErrors, CntSuspectFrames};
   check_counters_with(indices, CntSuspectFrames,
                       int'(env.suspect_frames_seen) - env.chain.counts[CntSuspectFrames]);

@@ -66,8 +66,8 @@ task automatic test_tmr_transition();
   end
   up_cfg_watch = 1'b0;
   if (changes.size() == 0) env.error("the settings register did not change on the run request");
-  foreach (changes[i]) $display("tmr_transition: settings change %0d cycles after the request",
-                                changes[i]);
+  foreach (changes[i])
+    $display("tmr_transition: settings change %0d cycles after the request", changes[i]);
 
   // one flip per run entry, on each change cycle and its neighbours, every copy in turn
   flips = 0;
@@ -109,9 +109,13 @@ task automatic test_tmr_transition();
   up_read16(RegSnapCrossing, snap_crossing);
   up_read16(RegSnapPeriod, snap_period);
   if (snap_crossing != int'(env.chain.snap_crossing) || snap_period != int'(env.chain.snap_period))
-    env.error($sformatf("snapshot reads crossing %0d period %0d, expected %0d and %0d",
-                        snap_crossing, snap_period, env.chain.snap_crossing,
-                        env.chain.snap_period));
+    env.error($sformatf(
+              "snapshot reads crossing %0d period %0d, expected %0d and %0d",
+              snap_crossing,
+              snap_period,
+              env.chain.snap_crossing,
+              env.chain.snap_period
+              ));
   indices = {CntAccepts, CntFramingErrors, CntRefusedWrites, CntParityHits};
   env.check_counters(indices);
   pass_or_fail(1500, accepts);
