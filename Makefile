@@ -5,9 +5,11 @@ JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 TOP_FILES := rtl/bz_top.f
 
+# unit tests run briefly, so their C++ is compiled without optimization to build fast
+UNIT_CFLAGS ?= -O0
+TOP_CFLAGS ?= -O1
 VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -j $(JOBS) \
-	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-	-CFLAGS -O1
+	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 SIM_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED)
 
 # coverage builds write one data file per test into $(BUILD)/coverage
@@ -38,7 +40,7 @@ elab:
 # unit tests: dv/unit/<name>/files.f with top module tb_<name>
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR_SIM) -f dv/unit/$*/files.f --top-module tb_$* \
+	$(VERILATOR_SIM) -CFLAGS $(UNIT_CFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
 		-Mdir $(BUILD)/unit/$* -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 	cd $(BUILD)/unit/$* && ./Vtb $(SIM_ARGS) > run.log 2>&1; \
@@ -48,7 +50,7 @@ unit-%:
 # top-level tests share one build and pick the test by plusarg
 top-build:
 	@mkdir -p $(BUILD)/top
-	$(VERILATOR_SIM) -f dv/top/files.f --top-module tb_top \
+	$(VERILATOR_SIM) -CFLAGS $(TOP_CFLAGS) -f dv/top/files.f --top-module tb_top \
 		-Mdir $(BUILD)/top -o Vtb > $(BUILD)/top/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/top/build.log; exit 1; }
 

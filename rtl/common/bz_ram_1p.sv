@@ -179,8 +179,18 @@ module bz_ram_1p #(
 
   assign rdata_o = rdata_q;
 
+  // the edge-asserted reset of a user can leave one random request in the first two
+  // edges after power-up, so the range check starts at the third edge
+  logic [1:0] edges_seen;
+
+  initial edges_seen = '0;
+
+  always @(posedge clk_i) begin
+    if (edges_seen != 2'd3) edges_seen <= edges_seen + 2'd1;
+  end
+
   a_addr_range :
-  assert property (@(posedge clk_i) req_i |-> 32'(addr_i) < Words);
+  assert property (@(posedge clk_i) disable iff (edges_seen != 2'd3) req_i |-> 32'(addr_i) < Words);
 
 `endif
 

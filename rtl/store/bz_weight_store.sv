@@ -683,6 +683,19 @@ module bz_weight_store
   end
 
 `ifndef SYNTHESIS
+  // The reset of this unit asserts on a clock edge, so after power-up the first edges
+  // run on random state before any reset. Checking starts once a reset has been seen.
+  logic reset_seen;
+  logic checking;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checking = rst_n && reset_seen;
+
   logic [$clog2(ScrubRoundCycles+2)-1:0] round_cycles;
   logic round_started;
   logic queue_duplicate;
@@ -712,44 +725,44 @@ module bz_weight_store
   end
 
   a_round_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
+  assert property (@(posedge clk_i) disable iff (!checking)
                    round_started |-> 32'(round_cycles) < ScrubRoundCycles);
 
   a_budget_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_n) 32'(spent_q) <= ScrubBudget);
+  assert property (@(posedge clk_i) disable iff (!checking) 32'(spent_q) <= ScrubBudget);
 
   a_scrub_budget :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
+  assert property (@(posedge clk_i) disable iff (!checking)
                    (grant_write_back || grant_scrub) |-> 32'(spent_q) < ScrubLimit);
 
   a_one_operation :
-  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot(
+  assert property (@(posedge clk_i) disable iff (!checking) $onehot(
       {grant_load, grant_readback, grant_write_back, grant_scrub, grant_sweep}
   ));
 
   a_queue_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_n) !queue_duplicate);
+  assert property (@(posedge clk_i) disable iff (!checking) !queue_duplicate);
 
   a_load_queued :
-  assert property (@(posedge clk_i) disable iff (!rst_n) load_req |-> load_slot_found);
+  assert property (@(posedge clk_i) disable iff (!checking) load_req |-> load_slot_found);
 
   a_load_overrun :
-  assert property (@(posedge clk_i) disable iff (!rst_n) load_req |-> !load_q.valid || grant_load);
+  assert property (@(posedge clk_i) disable iff (!checking) load_req |-> !load_q.valid || grant_load);
 
   a_readback_overrun :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
+  assert property (@(posedge clk_i) disable iff (!checking)
                    readback_req |-> !readback_q.valid || grant_readback);
 
   a_write_back_run :
-  assert property (@(posedge clk_i) disable iff (!rst_n) grant_write_back |-> cfg_i.run);
+  assert property (@(posedge clk_i) disable iff (!checking) grant_write_back |-> cfg_i.run);
 
   a_array_write :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
+  assert property (@(posedge clk_i) disable iff (!checking)
                    (ram_req && port_ctrl_q.we) |->
                    (port_ctrl_q.kind == OpLoad || port_ctrl_q.kind == OpWriteBack));
 
   a_response_single :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
+  assert property (@(posedge clk_i) disable iff (!checking)
                    !(readback_outside && decode_q.valid && decode_q.kind == OpReadback));
 `endif
 
