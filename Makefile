@@ -112,7 +112,7 @@ formal-%:
 ci:
 	@rm -rf $(BUILD)/coverage
 	BUILD=$(BUILD) SEED=$(SEED) COVERAGE=1 PARALLEL=$(PARALLEL) scripts/run_tests.sh \
-		lint elab $(FORMAL_PROOFS:%=formal-%) $(TEST_TARGETS) -- coverage-report
+		lint elab $(FORMAL_PROOFS:%=formal-%) $(TEST_TARGETS) -- coverage-report mutants
 
 clean:
 	rm -rf $(BUILD)
