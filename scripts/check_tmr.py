@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
-"""Checks in a Yosys JSON netlist that every bit of every triplicated register is three flops."""
+"""Checks in a Yosys JSON netlist that every bit of every triplicated register and reset
+synchronizer is three flops."""
 import json
 import re
 import sys
 from collections import defaultdict
 
-COPY = re.compile(r"g_copy\[(\d)\]\.value_q")
+COPY = re.compile(r"g_(?:copy|sync)\[(\d)\]\.(?:value|stage)_q")
 FLOP = re.compile(r"(sg13g2_s?df|\$_S?DFF|\$_ALDFF|\$a?dff)")
 INVERTER = re.compile(r"(sg13g2_inv|\$_NOT_)")
 
@@ -36,7 +37,8 @@ def main(path):
     for name, net in module["netnames"].items():
         match = COPY.search(name)
         if match:
-            registers[COPY.sub("g_copy[*].value_q", name)][int(match.group(1))] = net["bits"]
+            registers[COPY.sub(lambda m: m.group(0).replace(f"[{m.group(1)}]", "[*]"), name)][
+                int(match.group(1))] = net["bits"]
     if not registers:
         print("no triplicated registers found in the netlist")
         return 1
