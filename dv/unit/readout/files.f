@@ -10,4 +10,5 @@ rtl/readout/bz_accept_ctrl.sv
 rtl/readout/bz_derand.sv
 rtl/readout/bz_serializer.sv
 rtl/readout/bz_readout.sv
+dv/formal/bz_accept_check.sv
 dv/unit/readout/tb_readout.sv

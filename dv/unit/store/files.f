@@ -6,4 +6,5 @@ rtl/common/bz_secded_dec.sv
 rtl/common/bz_ram_1p.sv
 rtl/common/bz_rst_vote.sv
 rtl/store/bz_weight_store.sv
+dv/formal/bz_scrub_check.sv
 dv/unit/store/tb_store.sv
