@@ -269,9 +269,12 @@ Every word is held twice. The golden copy sits in SRAM under SECDED (16 data bit
 6 check bits) and keeps its contents through a hard reset. The working copy is in
 flops beside the arithmetic, at the word's own width, with one parity bit over the
 data and the word's address. The scrubber sweeps the golden copy in address order,
-one word per cycle, decodes each word and writes it to the working copy. A full
-round over the 2,373 words takes at most 2,560 cycles in every state, so after a
-hard reset or a load the working copy is complete within one round.
+one word per cycle, decodes each word and writes it to the working copy. A round,
+from one sweep read of word 0 to the next, takes at most 2,560 cycles in every
+state. A loaded word is refreshed ahead of the sweep. After a hard reset the
+working copy is complete within 2,747 cycles, because up to the round's
+interruption budget of 187 cycles can be spent before the sweep first reads
+word 0.
 
 Every working word is checked in each cycle that the datapath uses it. A parity hit
 sets suspect on the slot being computed, and the word is scrubbed ahead of the
@@ -359,8 +362,9 @@ An accept acting at slot s reads out slot s - L, where L is the LATENCY register
 (32 to 250). Slot s - L is stored and readable when L is not greater than s. When
 L > s (counting slots since the last lock) the accept gets a no-data record, so no
 frame captured before a hard reset is ever read out. Accepts are numbered from 0
-after a hard reset in the order they act, and every accept consumes one event
-number, whether it is read out, answered with no data or dropped.
+after a hard reset in the order they act, modulo 2^24, and every accept consumes
+one event number, whether it is read out, answered with no data, dropped with an
+empty record or lost.
 
 Occupancy and drops
 ~~~~~~~~~~~~~~~~~~~
