@@ -78,7 +78,7 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	SYNTH_OUT=$(abspath $(BUILD))/synth TMPDIR=/tmp yosys -q -l $(BUILD)/synth/synth.log -c syn/synth.tcl
 	python3 scripts/check_tmr.py $(BUILD)/synth/bz_top.json
-	SYNTH_OUT=$(abspath $(BUILD))/synth sta -no_init -exit syn/sta.tcl > $(BUILD)/synth/sta.log 2>&1
+	SYNTH_OUT=$(abspath $(BUILD))/synth openroad -no_init -exit syn/sta.tcl > $(BUILD)/synth/sta.log 2>&1
 	cat $(BUILD)/synth/sta_wns.txt
 
 # line and branch coverage of rtl/ over every test, with the exclusions in dv/coverage_exclusions.txt
