@@ -34,10 +34,6 @@ Targets and sign-off
        unit tests). A random campaign over all flops and SRAM bits, checking that
        every frame that differs from the model is suspect (review finding R10), has
        not been run.
-   * - Full parameter load outside the test count
-     - ``make top-full_load`` loads all 2,373 words at 1 Mbit/s, reads them back and
-       runs frames with the loaded model. It takes about 5.5 minutes, so it is not in
-       ``dv/top/tests.list`` and does not run in ``make ci``.
 
 Design weaknesses
 -----------------

@@ -77,8 +77,17 @@ Python 3 with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| latency, word 3 to trigger word 0 | | 32 cycles, every frame | `make top-latency` |
-| throughput | | one frame per slot, none lost | `make top-sustained` |
-| scrub round | | at most 2,560 cycles | `make unit-store` |
-| latents within 1 LSB of the float network | | at least 99% on 10,000 frames | `make accuracy` |
-| synthesized area | | | `make synth` |
+| latency, word 3 to trigger word 0 | 32 cycles on every frame of every top-level test | 32 cycles, every frame | `make top-latency`, `make top-sustained` |
+| throughput | one frame per slot over 5,000 slots, none lost | one frame per slot | `make top-sustained` |
+| scrub round, word 0 to word 0 | at most 2,560 cycles, proved for every input sequence | at most 2,560 cycles | `make formal-scrub`, `make unit-store` |
+| upset word repaired and frames flagged | every flipped working word repaired, every differing frame suspect, in directed tests | every case | `make top-param_upset` |
+| latents within 1 LSB of the float network | 100.00% of 160,000 latents (10,000 frames) | at least 99% | `make accuracy` |
+| line and branch coverage of the RTL | 98.5% of Verilator's points, 7 exclusions with reasons | 90% | `make ci` (coverage-report) |
+| mutants killed | 27 of 30; 2 survivors waived with reasons, 1 does not build | every survivor killed, proved or waived (at most 2) | `make mutants` |
+| triplicated bits kept as three flops | all 1,809 bits of 100 registers (10 bits constant in all copies) | every bit | `make synth` |
+| synthesized size | 569,908 cells, 8.53 mm2 of standard cells, plus 19 SRAM macros | | `make synth` |
+| setup slack at 64 MHz, slow corner, before placement | negative, see `doc/known_issues.rst` | no negative slack | `make synth` |
+
+The proofs of `make formal` are complete (k-induction or PDR), not bounded: one
+upset copy never changes a voted output, the accept path neither loses nor
+duplicates an entry and keeps order with drops, and the scrub round bound.
