@@ -14,13 +14,14 @@ Targets and sign-off
    * - Item
      - Reason
    * - Timing at 64 MHz not closed
-     - ``make synth`` times the unplaced netlist with OpenSTA at the slow corner and
-       finds negative slack. The worst paths run through unbuffered high-fanout nets:
-       the dense layer's row select (about 5,000 loads), the convolution shift setting
-       (about 350), the weight store's per-address mark decode (2,364) and the
-       derandomizer row select (864). The logic behind them was measured at 7 to 9 ns
-       per stage in unit synthesis. Buffering by the layout flow is expected to repair
-       them but has not been run.
+     - ``make synth`` buffers nets of more than 16 loads and times the unplaced
+       netlist with OpenROAD at the slow corner, without wires. The worst setup slack
+       is -48.3 ns and the worst hold slack -0.75 ns. Before buffering it was
+       -2,070 ns, dominated by the dense layer's row select (about 5,000 loads), the
+       convolution shift setting (about 350), the weight store's per-address mark
+       decode (2,364) and the derandomizer row select (864). Unit synthesis put the
+       logic of each stage at 7 to 9 ns. Timing has not been closed, and no layout
+       flow has been run to buffer, place and repair it.
    * - ``make pnr`` not built
      - The synthesized design is about 568,000 cells (``make synth``), most of them in
        the encoder. A routed layout of the encoder or of a reduced-size encoder has

@@ -59,10 +59,12 @@ The test command is
 make ci
 ```
 
-which runs `make lint`, `make elab`, every unit and top-level test of `make test` and
-the SymbiYosys proofs of `make formal`, and closes with a count of passed and failed
-targets. It needs Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys,
-Python 3 with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree with
+which runs `make lint`, `make elab`, the SymbiYosys proofs of `make formal`, every
+unit and top-level test of `make test` with coverage collected, `make accuracy`, the
+coverage report and `make mutants`, and closes with a count of passed and failed
+targets. It takes about half an hour on 8 cores. It needs Verilator 5.052, slang,
+Yosys 0.69 with `read_slang`, SymbiYosys, Python 3 with NumPy, onnx and
+onnxruntime, and `PDK_ROOT` pointing at a PDK tree with
 `ihp-sg13g2`. Other targets:
 
 | Target | What it does |
@@ -70,7 +72,8 @@ Python 3 with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree
 | `make unit-<name>` | one unit test in `dv/unit/<name>` |
 | `make top-build`, `make top-<name>` | the top-level testbench and one of its tests |
 | `make accuracy` | latents of the RTL against the floating-point network |
-| `make synth` | full-size synthesis to SG13G2 cells and the triplication check |
+| `make synth` | full-size synthesis to SG13G2 cells, the triplication check and pre-placement timing (OpenROAD) |
+| `make top-full_load` | all 2,373 parameter words loaded and read back over I2C at 1 Mbit/s |
 | `make mutants` | one-line RTL faults against the tests that should catch them |
 
 ## Measured results
@@ -86,7 +89,7 @@ Python 3 with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree
 | mutants killed | 27 of 30; 2 survivors waived with reasons, 1 does not build | every survivor killed, proved or waived (at most 2) | `make mutants` |
 | triplicated bits kept as three flops | all 1,809 bits of 100 registers (10 bits constant in all copies) | every bit | `make synth` |
 | synthesized size | 569,908 cells, 8.53 mm2 of standard cells, plus 19 SRAM macros | | `make synth` |
-| setup slack at 64 MHz, slow corner, before placement | negative, see `doc/known_issues.rst` | no negative slack | `make synth` |
+| setup slack at 64 MHz, slow corner, before placement | -48.3 ns after fanout buffering, not closed | no negative slack | `make synth` |
 
 The proofs of `make formal` are complete (k-induction or PDR), not bounded: one
 upset copy never changes a voted output, the accept path neither loses nor
