@@ -62,7 +62,7 @@ make ci
 which runs `make lint`, `make elab`, the SymbiYosys proofs of `make formal`, every
 unit and top-level test of `make test` with coverage collected, `make accuracy`, the
 coverage report and `make mutants`, and closes with a count of passed and failed
-targets. It takes about half an hour on 8 cores. It needs Verilator 5.052, slang,
+targets. It takes about 40 minutes on 8 cores. It needs Verilator 5.052, slang,
 Yosys 0.69 with `read_slang`, SymbiYosys, Python 3 with NumPy, onnx and
 onnxruntime, and `PDK_ROOT` pointing at a PDK tree with
 `ihp-sg13g2`. Other targets:
