@@ -162,7 +162,10 @@ module bz_accept_ctrl
   logic [EventNumberWidth-1:0] pop_distance;
 
   // shadow state follows the voted reset, so one false reset copy does not clear it
-  assign reset_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
+  bz_rst_vote u_assert_rst (
+      .rst_ni(rst_ni),
+      .rst_no(reset_n)
+  );
   assign pop_distance = head_event_o - last_popped_q;
 
   always_ff @(posedge clk_i) begin

@@ -112,7 +112,10 @@ module bz_derand
   logic [DerandEntries-1:0][Rows-1:0] filled_q;
 
   // shadow state follows the voted reset, so one false reset copy does not clear it
-  assign reset_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
+  bz_rst_vote u_assert_rst (
+      .rst_ni(rst_ni),
+      .rst_no(reset_n)
+  );
 
   // rows written since the entry was last allocated
   always_ff @(posedge clk_i) begin

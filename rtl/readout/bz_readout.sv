@@ -147,7 +147,10 @@ module bz_readout
   logic reset_n;
 
   // shadow state follows the voted reset, so one false reset copy does not clear it
-  assign reset_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
+  bz_rst_vote u_assert_rst (
+      .rst_ni(rst_ni),
+      .rst_no(reset_n)
+  );
 
   // accepts arrive in phase 1 only, one per slot
   a_accept_phase :

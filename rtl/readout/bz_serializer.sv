@@ -377,7 +377,10 @@ module bz_serializer
   logic reset_n;
 
   // shadow state follows the voted reset, so one false reset copy does not clear it
-  assign reset_n = (rst_ni[0] & rst_ni[1]) | (rst_ni[0] & rst_ni[2]) | (rst_ni[1] & rst_ni[2]);
+  bz_rst_vote u_assert_rst (
+      .rst_ni(rst_ni),
+      .rst_no(reset_n)
+  );
 
   // a word waits on the link unchanged until it is taken
   logic [RoWidth+1:0] link_word;
