@@ -612,6 +612,8 @@ working-word parity hit               slot suspect (raw suspect for capture word
 datapath register parity hit          slot suspect or record trailer bit 28, PARITY_HITS
 local select copy in error            slot suspect, PARITY_HITS (dense row select); a
                                       weight-store mark copy drops its write or report
+store write register parity hit       PARITY_HITS, the word is written as held, so a
+                                      flipped data or parity bit fails parity at use
 framer frame register parity hit      PARITY_HITS only; the registers follow the CRC-8, so
                                       the receiver's CRC check finds the flipped frame
 golden single error                   corrected in the working copy, written back in run

@@ -98,12 +98,12 @@ module bz_weight_store
   typedef entry_t [QueueDepth-1:0] queue_t;
 
   typedef struct packed {
-    logic valid;
-    logic scrub;
+    logic  valid;
+    logic  scrub;
+    addr_t addr;
   } wr_ctrl_t;
 
   typedef struct packed {
-    addr_t addr;
     data_t data;
     logic  parity;
   } wr_data_t;
@@ -813,7 +813,7 @@ module bz_weight_store
   // working copy write
   assign write_ctrl_d.valid  = read_good;
   assign write_ctrl_d.scrub  = read_good && decode_q.kind == OpScrub;
-  assign write_data_d.addr   = decode_q.addr;
+  assign write_ctrl_d.addr   = decode_q.addr;
   assign write_data_d.data   = read_word;
   assign write_data_d.parity = param_parity(decode_q.addr, read_word);
 
@@ -839,11 +839,13 @@ module bz_weight_store
       .error_o(write_error)
   );
 
-  // a write whose register failed parity is dropped, the word is refreshed later
+  // A write whose data register failed parity still goes out. The word then fails its
+  // own parity in the bank and is scrubbed at first use, where a dropped write would
+  // leave the old word in use with good parity.
   always_comb begin
     param_wr_o = '0;
-    param_wr_o.valid = write_ctrl_q.valid && !write_error;
-    param_wr_o.addr = write_data_q.addr;
+    param_wr_o.valid = write_ctrl_q.valid;
+    param_wr_o.addr = write_ctrl_q.addr;
     param_wr_o.data = write_data_q.data;
     param_wr_o.parity = write_data_q.parity;
   end
@@ -851,7 +853,7 @@ module bz_weight_store
   // events
   assign events_d.corrected = read_scrub && read_single;
   assign events_d.uncorrectable = read_bad;
-  assign events_d.parity = copy_error != '0;
+  assign events_d.parity = copy_error != '0 || (write_ctrl_q.valid && write_error);
 
   bz_tmr_reg #(
       .T(golden_events_t),
