@@ -128,8 +128,9 @@ Unit                   Copies and their protection
                        select (a hit bit and the offset in the bank) is decoded before
                        the copy and triplicated, because a lost or misdirected write
                        would leave the intended word in use with its old value and good
-                       parity. Data and parity are plain flops, as the parity bit is
-                       checked at use against the bank's own addresses.
+                       parity. A mismatch of the select copies counts in
+                       TMR_CORRECTED. Data and parity are plain flops, as the parity
+                       bit is checked at use against the bank's own addresses.
 ``bz_latency_buffer``  The bank select of the read response has a triplicated copy for
                        each of the eight 26-bit slices of the row.
 ``bz_derand``          The serializer names the row it will read two cycles ahead. Each
@@ -265,7 +266,10 @@ latent k) and ``u_bias_bank`` (its bias), and
 ``g_word[i].word_q`` with its parity bit ``g_word[i].parity_q``, and the bank's
 first address is its parameter base. The scrubber's broadcast write is the
 ``bz_param_wr_t`` net ``param_wr`` in ``bz_top``, and the copy of it in each bank is
-``write_data_q``, ``write_parity_q`` and the ``bz_tmr_reg`` ``u_select``. The reset synchronizer copies are
+``write_data_q``, ``write_parity_q`` and the ``bz_tmr_reg`` ``u_select``. The weight
+store drives that write from the ``bz_tmr_reg`` ``u_store.u_write_ctrl`` (valid, scrub
+and address) and the parity-checked ``bz_par_reg`` ``u_store.u_write_data`` (data and
+the word's parity bit). The reset synchronizer copies are
 ``u_rst_sync.g_sync[k].stage_q`` and ``u_rst_sync_store.g_sync[k].stage_q``. The
 one-hot row select of filter group f in latent k is
 ``u_encoder.u_dense.g_latent[k].u_latent.g_filter[f].select_q``.

@@ -113,16 +113,6 @@ Design weaknesses
    * - Encoder phase copy without a directed test
      - The encoder's triplicated copy of the slot phase (``u_encoder.u_phase``) is
        reached only by the random campaign, not by a directed upset test.
-   * - Lost parameter write after an upset in the weight store's write register
-     - Every bank decodes its word from a triplicated select, but the weight store's
-       register of the broadcast write holds address and data under one parity bit.
-       An upset there fails that parity and the write is dropped, so the intended
-       word keeps its old value with good parity until the next sweep read. After a
-       load, that old word can be used unflagged in the run state for up to a round.
-   * - Bank select mismatches not counted
-     - The triplicated word select of each parameter bank's write copy is repaired
-       like any ``bz_tmr_reg``, but the banks have no event output, so an upset in it
-       is not counted in TMR_CORRECTED.
    * - Refresh bound after reset
      - The 2,747 cycles within which the working copy is complete after a hard reset
        count sweep reads. The last word reaches its bank six cycles after its read,

@@ -100,6 +100,7 @@ module bz_capture
   logic [LanesPerWord-1:0][PhaseWidth-1:0] product_quarter;
   logic [LanesPerWord-1:0][1:0] select_mismatch;
   logic [LanesPerWord-1:0] shift_mismatch;
+  logic [3:0] bank_mismatch;
 
   // control state
   logic [TmrCount-1:0] mismatch;
@@ -158,7 +159,8 @@ module bz_capture
       .rst_ni    (rst_ni),
       .param_wr_i(param_wr_i),
       .words_o   (pedestal_words),
-      .error_o   (pedestal_error)
+      .error_o   (pedestal_error),
+      .mismatch_o(bank_mismatch[0])
   );
 
   bz_param_bank #(
@@ -170,7 +172,8 @@ module bz_capture
       .rst_ni    (rst_ni),
       .param_wr_i(param_wr_i),
       .words_o   (gain_words),
-      .error_o   (gain_error)
+      .error_o   (gain_error),
+      .mismatch_o(bank_mismatch[1])
   );
 
   bz_param_bank #(
@@ -182,7 +185,8 @@ module bz_capture
       .rst_ni    (rst_ni),
       .param_wr_i(param_wr_i),
       .words_o   (threshold_words),
-      .error_o   (threshold_error)
+      .error_o   (threshold_error),
+      .mismatch_o(bank_mismatch[2])
   );
 
   bz_param_bank #(
@@ -194,7 +198,8 @@ module bz_capture
       .rst_ni    (rst_ni),
       .param_wr_i(param_wr_i),
       .words_o   (scale_word),
-      .error_o   (scale_error)
+      .error_o   (scale_error),
+      .mismatch_o(bank_mismatch[3])
   );
 
   // input control register
@@ -559,7 +564,7 @@ module bz_capture
     events_o = '0;
     events_o.framing_error = framing_valid_o && !frame_ok;
     events_o.parity_hit = hit1 || hit2 || hit3 || hit4 || hit5 || (esum_valid_o && esum_error);
-    events_o.tmr_mismatch = |mismatch || |select_mismatch || |shift_mismatch;
+    events_o.tmr_mismatch = |mismatch || |select_mismatch || |shift_mismatch || |bank_mismatch;
   end
 
   logic unused_inputs;

@@ -43,7 +43,7 @@ module bz_conv
   logic [ConvRowOutputs-1:0] products_error;
   logic [ConvRowOutputs-1:0] sums_error;
   logic [NumFilters-1:0] filter_out_error;
-  logic [NumFilters-1:0] shift_mismatch;
+  logic [NumFilters-1:0] filter_mismatch;
   logic out_error;
 
   // window rows
@@ -117,7 +117,7 @@ module bz_conv
         .products_error_o(products_error[f*ConvOutSize+:ConvOutSize]),
         .sums_error_o    (sums_error[f*ConvOutSize+:ConvOutSize]),
         .out_error_o     (filter_out_error[f]),
-        .shift_mismatch_o(shift_mismatch[f])
+        .tmr_mismatch_o  (filter_mismatch[f])
     );
   end
 
@@ -215,7 +215,7 @@ module bz_conv
   always_comb begin
     events_o = '0;
     events_o.parity_hit = hit_products || hit_sums || hit_out || (side_out_q.valid && out_error);
-    events_o.tmr_mismatch = |mismatch || |shift_mismatch;
+    events_o.tmr_mismatch = |mismatch || |filter_mismatch;
   end
 
   logic unused_cfg;

@@ -14,7 +14,7 @@ module bz_conv_filter
     output logic         [          ConvOutSize-1:0]                             products_error_o,
     output logic         [          ConvOutSize-1:0]                             sums_error_o,
     output logic                                                                 out_error_o,
-    output logic                                                                 shift_mismatch_o
+    output logic                                                                 tmr_mismatch_o
 );
 
   localparam int unsigned Taps = KernelSize * KernelSize;
@@ -24,6 +24,9 @@ module bz_conv_filter
   logic [0:0][BiasWidth-1:0] bias;
   logic [0:0] bias_error;
   logic [ShiftWidth-1:0] shift_q;
+  logic shift_mismatch;
+  logic weight_mismatch;
+  logic bias_mismatch;
 
   logic [ConvOutSize-1:0][Taps-1:0][ProductWidth-1:0] products_d;
   logic [ConvOutSize-1:0][Taps-1:0][ProductWidth-1:0] products_q;
@@ -41,7 +44,8 @@ module bz_conv_filter
       .rst_ni    (rst_ni),
       .param_wr_i(param_wr_i),
       .words_o   (weights),
-      .error_o   (weight_error_o)
+      .error_o   (weight_error_o),
+      .mismatch_o(weight_mismatch)
   );
 
   bz_param_bank #(
@@ -53,7 +57,8 @@ module bz_conv_filter
       .rst_ni    (rst_ni),
       .param_wr_i(param_wr_i),
       .words_o   (bias),
-      .error_o   (bias_error)
+      .error_o   (bias_error),
+      .mismatch_o(bias_mismatch)
   );
 
   assign bias_error_o = bias_error[0];
@@ -69,8 +74,10 @@ module bz_conv_filter
       .en_i      (1'b1),
       .d_i       (shift_i),
       .q_o       (shift_q),
-      .mismatch_o(shift_mismatch_o)
+      .mismatch_o(shift_mismatch)
   );
+
+  assign tmr_mismatch_o = shift_mismatch || weight_mismatch || bias_mismatch;
 
   // products
   always_comb begin

@@ -86,6 +86,8 @@ module bz_dense_latent
   // working parameters of this latent
   logic [DenseInputs-1:0][WeightWidth-1:0] weight_words;
   logic [DenseInputs-1:0] weight_errors;
+  logic weight_bank_mismatch;
+  logic bias_bank_mismatch;
   logic [BiasWidth-1:0] bias_word;
   logic bias_error;
 
@@ -98,7 +100,8 @@ module bz_dense_latent
       .rst_ni    (rst_ni),
       .param_wr_i(param_wr_i),
       .words_o   (weight_words),
-      .error_o   (weight_errors)
+      .error_o   (weight_errors),
+      .mismatch_o(weight_bank_mismatch)
   );
 
   bz_param_bank #(
@@ -110,7 +113,8 @@ module bz_dense_latent
       .rst_ni    (rst_ni),
       .param_wr_i(param_wr_i),
       .words_o   (bias_word),
-      .error_o   (bias_error)
+      .error_o   (bias_error),
+      .mismatch_o(bias_bank_mismatch)
   );
 
   // Row select for the next cycle. The rows of a slot come in order on consecutive cycles
@@ -449,7 +453,7 @@ module bz_dense_latent
         (out_ctl_q.valid && latent_error);
     events_o.tmr_mismatch = product_ctl_mismatch || partial_ctl_mismatch ||
         row_sum_ctl_mismatch || acc_ctl_mismatch || out_ctl_mismatch || shift_mismatch ||
-        hit_mismatch;
+        hit_mismatch || weight_bank_mismatch || bias_bank_mismatch;
   end
 
 `ifndef SYNTHESIS

@@ -9,7 +9,8 @@ module bz_param_bank
     input  logic         [      2:0]            rst_ni,
     input  bz_param_wr_t                        param_wr_i,
     output logic         [Count-1:0][Width-1:0] words_o,
-    output logic         [Count-1:0]            error_o
+    output logic         [Count-1:0]            error_o,
+    output logic                                mismatch_o
 );
 
   localparam int unsigned OffsetWidth = (Count > 1) ? $clog2(Count) : 1;
@@ -23,8 +24,6 @@ module bz_param_bank
   logic [ParamAddrWidth:0] broadcast_offset;
   select_t select_d;
   select_t select_q;
-  // the banks have no event output, so a mismatch of the select copies is not counted
-  logic unused_select_mismatch;
   (* keep *) logic [Width-1:0] write_data_q;
   (* keep *) logic write_parity_q;
 
@@ -47,7 +46,7 @@ module bz_param_bank
       .en_i      (1'b1),
       .d_i       (select_d),
       .q_o       (select_q),
-      .mismatch_o(unused_select_mismatch)
+      .mismatch_o(mismatch_o)
   );
 
   // Synthesis would merge the equal copies of all banks into one flop and undo the

@@ -77,6 +77,8 @@ module bz_scorer
   logic [NumLatents-1:0] inv_var_errors;
   logic [NumThresholds-1:0][ScoreWidth-1:0] thresholds;
   logic [NumThresholds-1:0][1:0] threshold_errors;
+  logic [NumThresholds-1:0][1:0] threshold_mismatch;
+  logic [1:0] bank_mismatch;
 
   bz_param_bank #(
       .BaseAddr(ParamMeanBase),
@@ -87,7 +89,8 @@ module bz_scorer
       .rst_ni    (rst_ni),
       .param_wr_i(param_wr_i),
       .words_o   (mean_words),
-      .error_o   (mean_errors)
+      .error_o   (mean_errors),
+      .mismatch_o(bank_mismatch[0])
   );
 
   bz_param_bank #(
@@ -99,7 +102,8 @@ module bz_scorer
       .rst_ni    (rst_ni),
       .param_wr_i(param_wr_i),
       .words_o   (inv_var_words),
-      .error_o   (inv_var_errors)
+      .error_o   (inv_var_errors),
+      .mismatch_o(bank_mismatch[1])
   );
 
   // each threshold is a 16-bit low word and an 8-bit high word
@@ -116,7 +120,8 @@ module bz_scorer
         .rst_ni    (rst_ni),
         .param_wr_i(param_wr_i),
         .words_o   (low_word),
-        .error_o   (threshold_errors[t][0])
+        .error_o   (threshold_errors[t][0]),
+        .mismatch_o(threshold_mismatch[t][0])
     );
 
     bz_param_bank #(
@@ -128,7 +133,8 @@ module bz_scorer
         .rst_ni    (rst_ni),
         .param_wr_i(param_wr_i),
         .words_o   (high_word),
-        .error_o   (threshold_errors[t][1])
+        .error_o   (threshold_errors[t][1]),
+        .mismatch_o(threshold_mismatch[t][1])
     );
 
     assign thresholds[t] = {high_word, low_word};
@@ -411,7 +417,8 @@ module bz_scorer
         (weighted_ctl_q.valid && weighted_error) || (score_ctl_q.valid && score_error) ||
         (result_ctl_q.valid && result_error);
     events_o.tmr_mismatch = distance_ctl_mismatch || square_ctl_mismatch ||
-        weighted_ctl_mismatch || score_ctl_mismatch || result_ctl_mismatch || hit_mismatch;
+        weighted_ctl_mismatch || score_ctl_mismatch || result_ctl_mismatch || hit_mismatch ||
+        |bank_mismatch || |threshold_mismatch;
   end
 
 `ifndef SYNTHESIS
