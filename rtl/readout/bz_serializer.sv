@@ -38,8 +38,19 @@ module bz_serializer
   localparam logic [WordWidth-1:0] FirstDataWord = WordWidth'(2);
   localparam logic [WordWidth-1:0] LastDataWord = WordWidth'(RecordWords - 2);
   localparam logic [WordWidth-1:0] TrailerWord = WordWidth'(RecordWords - 1);
+  localparam int unsigned Quarters = 2 ** PhaseWidth;
+  localparam int unsigned QuarterWords = FeDataWidth / RoWidth;
   localparam int unsigned AgeWidth = 2;
   localparam logic [AgeWidth-1:0] HeadSettled = AgeWidth'(2);
+
+  // a quarter is loaded one word ahead of its first data word
+  function automatic logic [WordWidth-1:0] load_word(int unsigned quarter_index);
+    return WordWidth'(int'(FirstDataWord) + quarter_index * QuarterWords - 1);
+  endfunction
+
+  function automatic logic [WordWidth-1:0] first_word(int unsigned quarter_index);
+    return WordWidth'(int'(FirstDataWord) + quarter_index * QuarterWords);
+  endfunction
 
   typedef enum logic [1:0] {
     KindNone,
@@ -116,16 +127,12 @@ module bz_serializer
   always_comb begin
     fetch_entry_o   = head_entry_i;
     fetch_quarter_o = '0;
-    if (serial_q.kind == KindData && serial_q.word <= WordWidth'(19)) begin
+    if (serial_q.kind == KindData && serial_q.word <= load_word(Quarters - 1)) begin
       fetch_entry_o = serial_q.entry;
-      if (serial_q.word <= WordWidth'(1)) begin
-        fetch_quarter_o = PhaseWidth'(0);
-      end else if (serial_q.word <= WordWidth'(7)) begin
-        fetch_quarter_o = PhaseWidth'(1);
-      end else if (serial_q.word <= WordWidth'(13)) begin
-        fetch_quarter_o = PhaseWidth'(2);
-      end else begin
-        fetch_quarter_o = PhaseWidth'(3);
+      for (int q = Quarters - 1; q >= 0; q--) begin
+        if (serial_q.word <= load_word(q)) begin
+          fetch_quarter_o = PhaseWidth'(q);
+        end
       end
     end
   end
@@ -173,35 +180,19 @@ module bz_serializer
     quarter = '0;
     lane = '0;
     if (serial_q.kind == KindData) begin
-      case (serial_q.word)
-        WordWidth'(1): begin
+      for (int q = 0; q < Quarters; q++) begin
+        if (serial_q.word == load_word(q)) begin
           load_quarter = 1'b1;
-          quarter = PhaseWidth'(0);
+          quarter = PhaseWidth'(q);
         end
-        WordWidth'(7): begin
-          load_quarter = 1'b1;
-          quarter = PhaseWidth'(1);
-        end
-        WordWidth'(13): begin
-          load_quarter = 1'b1;
-          quarter = PhaseWidth'(2);
-        end
-        WordWidth'(19): begin
-          load_quarter = 1'b1;
-          quarter = PhaseWidth'(3);
-        end
-        default: ;
-      endcase
+      end
     end
 
-    if (serial_q.word < WordWidth'(8)) begin
-      lane = LaneWidth'(serial_q.word - WordWidth'(2));
-    end else if (serial_q.word < WordWidth'(14)) begin
-      lane = LaneWidth'(serial_q.word - WordWidth'(8));
-    end else if (serial_q.word < WordWidth'(20)) begin
-      lane = LaneWidth'(serial_q.word - WordWidth'(14));
-    end else begin
-      lane = LaneWidth'(serial_q.word - WordWidth'(20));
+    lane = LaneWidth'(serial_q.word - first_word(0));
+    for (int q = 1; q < Quarters; q++) begin
+      if (serial_q.word >= first_word(q)) begin
+        lane = LaneWidth'(serial_q.word - first_word(q));
+      end
     end
   end
 
