@@ -6,5 +6,5 @@ lint_off -rule SYNCASYNCNET -file "*bz_tmr_reg.sv"
 // package constants are shared by all units, so not every one is used by every build
 lint_off -rule UNUSEDPARAM -file "*bz_pkg.sv"
 
-// the weight store's reset synchronizer samples rst_ni on the clock by design, so its assertion waits for an edge
+// rst_ni clears the main reset synchronizers at once, and the weight store's synchronizer samples it on the clock by design
 lint_off -rule SYNCASYNCNET -file "*bz_top.sv" -match "*rst_ni*"
