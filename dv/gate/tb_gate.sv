@@ -1,6 +1,6 @@
 `timescale 1ns / 1ps
 
-// golden sram columns of the flattened netlist
+// golden sram columns of the flattened netlist; BZ_GATE_RTL runs the same test on the rtl
 `ifndef BZ_GOLDEN_LOW
 `define BZ_GOLDEN_LOW dut.\u_store.u_golden.g_column[0].g_4096x16.u_macro .u_array.mem
 `endif
@@ -12,10 +12,14 @@ module tb_gate;
 
   localparam real ClockPeriod = 15.625;
   localparam integer ParamWords = 2373;
-  localparam integer Frames = 200;
+  localparam integer CaseFrames = 200;
   localparam integer I2cHalfBit = 32;
   localparam integer FillCycles = 2747;
+  localparam integer Latency = 32;
   localparam [6:0] I2cAddress = 7'b1001_000;
+  localparam [7:0] RegCtrl = 8'h02;
+  localparam [7:0] RegActShift = 8'h09;
+  localparam [7:0] StatusRun = 8'h02;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -63,7 +67,8 @@ module tb_gate;
 
   // cycle count, watchdog and verdict
   integer cycle = 0;
-  integer cycle_limit = 20000;
+  integer cycle_limit = 1000;
+  integer frames = 32;
   integer errors = 0;
   reg checking = 1'b0;
   reg reset_only = 1'b0;
@@ -73,6 +78,10 @@ module tb_gate;
     if (cycle > cycle_limit) begin
       $display("TEST FAILED gate: watchdog at cycle %0d", cycle);
       $finish;
+    end
+    if (cycle % 500 == 0) begin
+      $display("at cycle %0d", cycle);
+      $fflush();
     end
   end
 
@@ -101,8 +110,8 @@ module tb_gate;
 
   // case files
   reg [15:0] params[0:ParamWords-1];
-  reg [191:0] words[0:4*Frames-1];
-  reg [127:0] expected[0:Frames-1];
+  reg [191:0] words[0:4*CaseFrames-1];
+  reg [127:0] expected[0:CaseFrames-1];
   reg [7:0] shifts[0:3];
   reg [8*64-1:0] cases_dir;
 
@@ -145,12 +154,12 @@ module tb_gate;
       count = 0;
       while (!$feof(file)) begin
         line = 0;
-        if ($fgets(line, file) && count < 4 * Frames) begin
+        if ($fgets(line, file) && count < 4 * frames) begin
           if ($sscanf(line, "%h", words[count]) == 1) count = count + 1;
         end
       end
       $fclose(file);
-      if (count != 4 * Frames) begin
+      if (count != 4 * frames) begin
         $display("TEST FAILED gate: %0d words in frames.hex", count);
         $finish;
       end
@@ -159,7 +168,7 @@ module tb_gate;
       count = 0;
       while (!$feof(file)) begin
         line = 0;
-        if ($fgets(line, file) && count < Frames) begin
+        if ($fgets(line, file) && count < frames) begin
           fields = $sscanf(
               line,
               "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h",
@@ -172,7 +181,7 @@ module tb_gate;
         end
       end
       $fclose(file);
-      if (count != Frames) begin
+      if (count != frames) begin
         $display("TEST FAILED gate: %0d frames in expected.txt", count);
         $finish;
       end
@@ -224,13 +233,19 @@ module tb_gate;
     begin
       for (address = 0; address < ParamWords; address = address + 1) begin
         code = golden_code(params[address]);
+`ifdef BZ_GATE_RTL
+        dut.u_store.u_golden.mem[address] = code;
+`else
         `BZ_GOLDEN_LOW[address] = code[15:0];
         `BZ_GOLDEN_HIGH[address] = {2'b00, code[21:16]};
+`endif
       end
     end
   endtask
 
-  // i2c controller at 1 Mbit/s, open drain on sda
+  // i2c controller at 1 Mbit/s, the fast-mode plus limit, open drain on sda. A bit is 64
+  // cycles, scl low for 0.5 us and high for 0.5 us, and a start, repeated start or stop
+  // keeps scl low for 0.5 us before it and sda steady for 0.5 us around each scl edge.
   task automatic wait_cycles(input integer count);
     begin
       repeat (count) @(posedge clk);
@@ -241,6 +256,7 @@ module tb_gate;
   task automatic i2c_start;
     begin
       sda_drive = 1'b1;
+      wait_cycles(I2cHalfBit / 2);
       scl = 1'b1;
       wait_cycles(I2cHalfBit);
       sda_drive = 1'b0;
@@ -311,14 +327,16 @@ module tb_gate;
     end
   endtask
 
-  task automatic register_read(input [7:0] pointer, output [7:0] data);
+  // one register written, then the next one read after a repeated start
+  task automatic register_write_read(input [7:0] pointer, input [7:0] data, output [7:0] next);
     begin
       i2c_start();
       i2c_send({I2cAddress, 1'b0});
       i2c_send(pointer);
+      i2c_send(data);
       i2c_start();
       i2c_send({I2cAddress, 1'b1});
-      i2c_receive(1'b1, data);
+      i2c_receive(1'b1, next);
       i2c_stop();
     end
   endtask
@@ -327,9 +345,9 @@ module tb_gate;
   integer word_three_cycle = -1;
   integer frame_word = -1;
   integer slot = -1;
-  reg [127:0] captured[0:Frames-1];
+  reg [127:0] captured[0:CaseFrames-1];
   reg [127:0] assembling;
-  integer first_word_cycle[0:Frames-1];
+  integer first_word_cycle[0:CaseFrames-1];
   integer n;
 
   always @(negedge clk) begin
@@ -337,11 +355,11 @@ module tb_gate;
       if (trig_first === 1'b1) begin
         slot = slot + 1;
         frame_word = 0;
-        if (slot < Frames) first_word_cycle[slot] = cycle;
+        if (slot < frames) first_word_cycle[slot] = cycle;
       end
       if (frame_word >= 0 && frame_word < 4) begin
         assembling[127-32*frame_word-:32] = trig_data;
-        if (frame_word == 3 && slot >= 0 && slot < Frames) captured[slot] = assembling;
+        if (frame_word == 3 && slot >= 0 && slot < frames) captured[slot] = assembling;
         frame_word = frame_word + 1;
       end
     end
@@ -351,11 +369,24 @@ module tb_gate;
   integer release_cycle;
   integer mismatches;
 
+  // The frame test compares every trigger frame of the first FRAMES case frames with
+  // NumPy in all 128 bits, tag and CRC-8 included, and wants its word 0 exactly 32 cycles
+  // after input word 3. A missing frame, an unacknowledged byte, a wrong STATUS, an
+  // unknown control output in any cycle after reset or the watchdog fails it.
   initial begin
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = 32;
     reset_only = $test$plusargs("RESET_ONLY");
+    if (frames < 1 || frames > CaseFrames) begin
+      $display("TEST FAILED gate: FRAMES must be 1 to %0d", CaseFrames);
+      $finish;
+    end
+
+    // a start, repeated start or stop takes 80 cycles, a byte with its acknowledge 576
+    if (reset_only) cycle_limit = 400;
+    else cycle_limit = 7400 + 4 * frames;
     if (!reset_only) load_cases();
-    for (n = 0; n < Frames; n = n + 1) begin
+    for (n = 0; n < CaseFrames; n = n + 1) begin
       captured[n] = 'x;
       first_word_cycle[n] = -1;
     end
@@ -382,13 +413,16 @@ module tb_gate;
       $finish;
     end
 
-    // settings and the run state, then the status register over i2c
-    register_write(8'h08, 5, {8'd64, shifts[0], shifts[1], shifts[2], shifts[3]});
-    register_write(8'h02, 1, 40'h01);
-    register_read(8'h03, status);
+    // the four shifts differ from their reset values, LATENCY keeps its 64
+    register_write(RegActShift, 4, {shifts[0], shifts[1], shifts[2], shifts[3]});
+    $display("shifts written at cycle %0d", cycle);
+    $fflush();
+
+    // run request, then STATUS at the next address: run state, not locked, nothing pending
+    register_write_read(RegCtrl, 8'h01, status);
     $display("status %b at cycle %0d", status, cycle);
     $fflush();
-    if (status[1] !== 1'b1 || status[0] !== 1'b0) error("not in the run state before lock");
+    if (status !== StatusRun) error("STATUS not run state alone before lock");
 
     // working copy complete before the first frame
     while (cycle - release_cycle < FillCycles + 100) wait_cycles(1);
@@ -396,7 +430,7 @@ module tb_gate;
     // one frame per slot, lock on the first word
     $display("first frame at cycle %0d", cycle);
     $fflush();
-    for (n = 0; n < 4 * Frames; n = n + 1) begin
+    for (n = 0; n < 4 * frames; n = n + 1) begin
       fe_valid = 1'b1;
       fe_first = (n % 4 == 0);
       fe_data  = words[n];
@@ -408,11 +442,14 @@ module tb_gate;
     fe_valid = 1'b0;
     fe_first = 1'b0;
     fe_data  = '0;
-    wait_cycles(60);
+    wait_cycles(Latency + 8);
 
     mismatches = 0;
-    for (n = 0; n < Frames; n = n + 1) begin
-      if (first_word_cycle[n] != word_three_cycle + 4 * n + 32) begin
+    for (n = 0; n < frames; n = n + 1) begin
+      if (first_word_cycle[n] < 0) begin
+        error("no trigger frame");
+        $display("  slot %0d", n);
+      end else if (first_word_cycle[n] != word_three_cycle + 4 * n + Latency) begin
         error("trigger word 0 not 32 cycles after input word 3");
         $display("  slot %0d: word 0 in cycle %0d, word 3 in cycle %0d", n, first_word_cycle[n],
                  word_three_cycle + 4 * n);
@@ -424,7 +461,7 @@ module tb_gate;
       end
     end
     $display("gate: %0d of %0d trigger frames equal to NumPy, %0d cycles with unknown control outputs",
-             Frames - mismatches, Frames, unknown_cycles);
+             frames - mismatches, frames, unknown_cycles);
     if (errors == 0 && mismatches == 0 && unknown_cycles == 0)
       $display("TEST PASSED gate at cycle %0d", cycle);
     else $display("TEST FAILED gate: %0d errors, %0d frames differ", errors, mismatches);
