@@ -26,7 +26,7 @@ endif
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab ci accuracy mutants synth gate pnr coverage coverage-report formal formal-% unit-% top-build top-% campaign-long seeds seed-% mutant-% mutants-count clean
+.PHONY: all lint test elab ci accuracy mutants synth gate pnr coverage coverage-report formal formal-% gate-rtl unit-% top-build top-% campaign-long seeds seed-% mutant-% mutants-count clean
 
 all: lint test elab
 
@@ -158,8 +158,18 @@ gate:
 		$(STDCELL_VERILOG)/sg13g2_udp.v > $(BUILD)/gate/build.log 2>&1 \
 		|| { tail -20 $(BUILD)/gate/build.log; exit 1; }
 	/usr/bin/time -f '%e s, %M kB' vvp -n $(BUILD)/gate/sim +CASES=dv/tests/cases $(GATE_ARGS) \
-		> $(BUILD)/gate/run.log 2>&1; status=$$?; tail -8 $(BUILD)/gate/run.log; \
+		> $(BUILD)/gate/run.log 2>&1; status=$$?; grep -v '^at cycle' $(BUILD)/gate/run.log | tail -8; \
 		[ $$status -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/gate/run.log
+
+# the testbench of make gate on the rtl in verilator, two-state, to check the testbench itself
+gate-rtl:
+	@mkdir -p $(BUILD)/gate-rtl
+	$(VERILATOR_SIM) -MAKEFLAGS "$(TOP_OPT)" -DBZ_GATE_RTL -f $(TOP_FILES) dv/gate/tb_gate.sv \
+		--top-module tb_gate -Mdir $(BUILD)/gate-rtl -o Vtb > $(BUILD)/gate-rtl/build.log 2>&1 \
+		|| { tail -40 $(BUILD)/gate-rtl/build.log; exit 1; }
+	$(BUILD)/gate-rtl/Vtb $(SIM_ARGS) +CASES=dv/tests/cases $(GATE_ARGS) > $(BUILD)/gate-rtl/run.log 2>&1; \
+		status=$$?; grep -v '^at cycle' $(BUILD)/gate-rtl/run.log | tail -5; \
+		[ $$status -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/gate-rtl/run.log
 
 # place and route of single blocks with the OpenROAD flow, outside the per-landing check
 PNR_BLOCK ?= bz_latency_buffer bz_capture_lane bz_scorer bz_conv_filter bz_dense_latent
