@@ -68,7 +68,7 @@ module tb_gate;
   // cycle count, watchdog and verdict
   integer cycle = 0;
   integer cycle_limit = 1000;
-  integer frames = 32;
+  integer frames = CaseFrames;
   integer errors = 0;
   reg checking = 1'b0;
   reg reset_only = 1'b0;
@@ -369,13 +369,13 @@ module tb_gate;
   integer release_cycle;
   integer mismatches;
 
-  // The frame test compares every trigger frame of the first FRAMES case frames with
-  // NumPy in all 128 bits, tag and CRC-8 included, and wants its word 0 exactly 32 cycles
-  // after input word 3. A missing frame, an unacknowledged byte, a wrong STATUS, an
-  // unknown control output in any cycle after reset or the watchdog fails it.
+  // The frame test compares the trigger frame of every case frame (+FRAMES=n takes the
+  // first n) with NumPy in all 128 bits, tag and CRC-8 included, and wants its word 0
+  // exactly 32 cycles after input word 3. A missing frame, an unacknowledged byte, a wrong
+  // STATUS, an unknown control output in any cycle after reset or the watchdog fails it.
   initial begin
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
-    if (!$value$plusargs("FRAMES=%d", frames)) frames = 32;
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = CaseFrames;
     reset_only = $test$plusargs("RESET_ONLY");
     if (frames < 1 || frames > CaseFrames) begin
       $display("TEST FAILED gate: FRAMES must be 1 to %0d", CaseFrames);
