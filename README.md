@@ -79,7 +79,8 @@ with `read_slang`, SymbiYosys, ccache, Python 3 with NumPy, onnx and onnxruntime
 | `make top-full_load` | all 2,373 parameter words loaded and read back over I2C at 1 Mbit/s |
 | `make mutant-<id>`, `make mutants` | one-line RTL faults against the tests that should catch them (`dv/mutants`) |
 | `make synth` | synthesis to SG13G2 cells mapped for delay at 64 MHz, the triplication check, design-rule repair and pre-placement timing per unit (OpenROAD); `SYNTH_TOP=<unit>` times one unit alone |
-| `make gate` | the netlist of `make synth` in Icarus from X with the project's SRAM models: control outputs known after reset (`GATE_ARGS=+RESET_ONLY`), then the NumPy frames on the trigger link |
+| `make gate` | the netlist of `make synth` in Icarus from X with the project's SRAM models: control outputs known after reset (`GATE_ARGS=+RESET_ONLY`), or the four shifts and the run request over I2C at 1 Mbit/s and the 200 NumPy frames of `dv/tests/cases` compared on the trigger link (`GATE_ARGS=+FRAMES=<n>` takes fewer); `GATE_NETLIST` names another netlist |
+| `make gate-rtl` | the testbench of `make gate` on the RTL in Verilator, to check the testbench itself |
 | `make pnr` | place and route of single blocks with the OpenROAD flow, `PNR_BLOCK` picks them |
 
 The test plan is `doc/test_plan.rst`.
@@ -124,6 +125,7 @@ also 20 %, and a port with logic on both sides half the period.
 | setup slack at 64 MHz, slow corner, before placement | +5.49 ns after design-rule repair, without wires or clock tree (golden SRAM output to the store's read register); hold -0.55 ns before the clock tree | no negative slack | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
 | control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
+| trigger frames of the gate-level netlist from X | 200 of 200 frames equal to NumPy in all 128 bits, word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 7,634 cycles in 1,303 s of Icarus with 2.1 GB | every frame equal, 32 cycles on every frame | `make gate` |
 | layout of the capture lane at 64 MHz | routed, 0 DRC, 0 unrouted, setup +0.81 ns slow and +5.07 ns fast, hold +0.46 and +0.19 ns, 3,255 cells, on the lane before its local setting copies | every net routed, no DRC, no negative slack | `make pnr PNR_BLOCK=bz_capture_lane` |
 | layout of the latency buffer, scorer, convolution filter and dense latent | not finished, see the known issues | as above | `make pnr` |
 
