@@ -33,12 +33,14 @@ Targets and sign-off
        lane took the RTL before the parameter-write copies, the local setting copies
        and the output-register changes, so every layout figure must be measured
        again.
-   * - Gate-level test not run to the end
-     - The reset check of ``make gate`` passes on the netlist of ``make synth``.
-       The frame test of ``make gate`` (parameters deposited into the
-       SRAM models, settings over I2C, 200 NumPy frames compared on the trigger link)
-       did not get past the I2C set-up in 34 minutes of Icarus on the full netlist, and
-       no block netlist has been run instead.
+   * - Gate-level test without delays and on the trigger link only
+     - ``make gate`` simulates the netlist of ``make synth`` in Icarus from X without
+       the cell delays (``-gno-specify``), so it shows function and a known state
+       after reset, not timing. The golden copy is deposited into the SRAM models
+       rather than loaded over I2C, only the four shifts and CTRL are written and
+       STATUS is read over I2C, and the readout link, fast commands and upsets are
+       not exercised at gate level. The frame test passed on the full netlist with
+       200 of 200 frames in 1,303 s of Icarus (7,634 cycles, 2.1 GB).
    * - Cover point of entering the run state with the store busy
      - ``cov_enter_run_store_was_busy`` asks for the run state entered in the cycle
        after the weight store reported work, which the run-state rule never allows,
