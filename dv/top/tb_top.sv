@@ -203,6 +203,9 @@ module tb_top;
   `include "tests/test_dense_select_upset.svh"
   `include "tests/test_conv_shift_upset.svh"
   `include "tests/test_run_pending.svh"
+  `include "tests/test_store_write_upset.svh"
+  `include "tests/test_bank_select_upset.svh"
+  `include "tests/test_phase_upset.svh"
 
   initial begin
     vif.rst_n = 1'b1;
@@ -251,6 +254,9 @@ module tb_top;
       "dense_select_upset": test_dense_select_upset();
       "conv_shift_upset": test_conv_shift_upset();
       "run_pending": test_run_pending();
+      "store_write_upset": test_store_write_upset();
+      "bank_select_upset": test_bank_select_upset();
+      "phase_upset": test_phase_upset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (!verdict) $fatal(1, "test %s returned without a verdict", test_name);
