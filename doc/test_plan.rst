@@ -311,8 +311,9 @@ Slow control
        ``refused_write.reason.latency_in_run``, ``refused_write.reason.setting_in_run``,
        ``refused_write.reason.wide_setting_in_run``,
        ``refused_write.reason.load_in_run``, ``refused_write.reason.load_out_of_range``
-   * - Run request, run state entered once the weight store has no load or priority
-       scrub waiting, return to configuration at once
+   * - Run request, also one made while the weight store is busy, run state entered
+       once the weight store has no load or priority scrub waiting, return to
+       configuration at once
      - ``unit-slowctrl``, ``top-main``, ``top-tmr_transition``, ``top-golden_double``,
        ``top-run_pending``
      - ``status_read.locked.set``, ``status_read.run_state.set``,
@@ -355,6 +356,24 @@ Resets and upsets
    * - One copy of a triplicated register upset, on a state transition too
      - ``unit-common``, ``formal-tmr``, ``top-upset``, ``top-tmr_transition``
      - ``cov_tmr_upset_before_state_change``, ``cov_tmr_upset_on_state_change``
+   * - One copy of the weight store's write control upset while a write is held,
+       outvoted and counted in TMR_CORRECTED
+     - ``top-store_write_upset``
+     - none
+   * - A data or word-parity bit of the weight store's write data register upset while
+       a write is held: PARITY_HITS, the word written as held, slot suspect at its first
+       use and the word back within one round, after a hard reset, in the run state and
+       on a load. The register's own parity bit counts in PARITY_HITS only.
+     - ``top-store_write_upset``
+     - ``trigger_frame.suspect.set``
+   * - One copy of a parameter bank's word select upset, with and without a write to the
+       bank, in capture, a convolution filter, a dense latent and the scorer
+     - ``top-bank_select_upset``
+     - none
+   * - One copy of the encoder's slot phase upset before lock and in every phase under
+       traffic, frames exact at 32 cycles
+     - ``top-phase_upset``
+     - none
    * - Command resets leave frames, buffer, readout and registers alone
      - ``top-counter_reset``, ``top-fast_commands``
      - ``crossing_reset.arrival.mid_frame``

@@ -10,6 +10,7 @@ module bz_tb_cover
     input logic    [2:0] store_rst_n,
     input logic          run_state,
     input logic          store_idle,
+    input bz_reg_req_t   reg_req,
     input bz_cfg_t       cfg_copy0,
     input bz_cfg_t       cfg_copy1,
     input bz_cfg_t       cfg_copy2
@@ -47,10 +48,21 @@ module bz_tb_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       cfg_copies_differ && run_state != $past(run_state));
 
+  // a run request written while the store has work, waiting until the run state is entered
+  logic run_request;
+  logic request_while_busy;
+
+  assign run_request = reg_req.valid && reg_req.write && reg_req.addr == RegCtrl;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) request_while_busy <= 1'b0;
+    else if (run_state) request_while_busy <= 1'b0;
+    else if (run_request) request_while_busy <= reg_req.wdata[0] && !store_idle;
+  end
+
   // state changes while the weight store has work
   cov_enter_run_store_was_busy :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      !run_state && !store_idle ##1 run_state);
+  cover property (@(posedge clk) disable iff (!rst_n) request_while_busy && run_state);
 
   cov_leave_run_store_busy :
   cover property (@(posedge clk) disable iff (!rst_n)

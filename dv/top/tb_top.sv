@@ -58,6 +58,7 @@ module tb_top;
       .store_rst_n(dut.rst_store_n),
       .run_state  (dut.cfg.run),
       .store_idle (dut.ws_status.idle),
+      .reg_req    (dut.reg_req),
       .cfg_copy0  (`BZ_TMR_CFG.g_copy[0].value_q),
       .cfg_copy1  (`BZ_TMR_CFG.g_copy[1].value_q),
       .cfg_copy2  (`BZ_TMR_CFG.g_copy[2].value_q)
