@@ -58,6 +58,7 @@ module tb_top;
       .store_rst_n(dut.rst_store_n),
       .run_state  (dut.cfg.run),
       .store_idle (dut.ws_status.idle),
+      .reg_req    (dut.reg_req),
       .cfg_copy0  (`BZ_TMR_CFG.g_copy[0].value_q),
       .cfg_copy1  (`BZ_TMR_CFG.g_copy[1].value_q),
       .cfg_copy2  (`BZ_TMR_CFG.g_copy[2].value_q)
@@ -203,6 +204,9 @@ module tb_top;
   `include "tests/test_dense_select_upset.svh"
   `include "tests/test_conv_shift_upset.svh"
   `include "tests/test_run_pending.svh"
+  `include "tests/test_store_write_upset.svh"
+  `include "tests/test_bank_select_upset.svh"
+  `include "tests/test_phase_upset.svh"
 
   initial begin
     vif.rst_n = 1'b1;
@@ -251,6 +255,9 @@ module tb_top;
       "dense_select_upset": test_dense_select_upset();
       "conv_shift_upset": test_conv_shift_upset();
       "run_pending": test_run_pending();
+      "store_write_upset": test_store_write_upset();
+      "bank_select_upset": test_bank_select_upset();
+      "phase_upset": test_phase_upset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (!verdict) $fatal(1, "test %s returned without a verdict", test_name);
