@@ -37,11 +37,13 @@ export PDN_TCL = $(repository)/syn/pnr/pdn.tcl
 
 # floorplans
 # The latency buffer holds 12 macros of 784 x 119 um, 4 of 237 x 119 um and one of
-# 417 x 119 um, about 1.3 mm2 before halos.
+# 417 x 119 um, about 1.3 mm2, in four facing pairs of rows with a 140 um channel each.
+# The halo is applied by buffer_macros.tcl as a placement blockage.
 ifeq ($(PNR_BLOCK),bz_latency_buffer)
-export DIE_AREA = 0 0 2400 1500
-export CORE_AREA = 20 20 2380 1480
+export DIE_AREA = 0 0 1770 1632
+export CORE_AREA = 20 20 1750 1612
 export PLACE_DENSITY = 0.30
+export MACRO_PLACE_HALO = 10 10
 export MACRO_PLACEMENT_TCL = $(repository)/syn/pnr/buffer_macros.tcl
 else
 export CORE_UTILIZATION = 45
