@@ -45,6 +45,10 @@ export CORE_AREA = 20 20 1750 1612
 export PLACE_DENSITY = 0.30
 export MACRO_PLACE_HALO = 10 10
 export MACRO_PLACEMENT_TCL = $(repository)/syn/pnr/buffer_macros.tcl
+# Repair slew and capacitance with a margin. Without it the routed bank controls and
+# macro outputs came out a little past the limits that the estimated wires met.
+export SLEW_MARGIN = 20
+export CAP_MARGIN = 20
 else
 export CORE_UTILIZATION = 45
 export CORE_MARGIN = 20
