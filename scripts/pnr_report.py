@@ -2,7 +2,10 @@
 """Figures of the place-and-route runs of make pnr, one line per block.
 
 Fails when a figure is missing or unreadable, when a corner has negative setup or hold
-slack, or when the router left DRC violations or unrouted nets.
+slack, when a slew or capacitance limit is exceeded, or when the router left DRC
+violations or unrouted nets. Drivers over the platform's fanout limit are counted but
+do not fail a block, because that limit only steers repair and the slew and load it
+protects are checked themselves.
 """
 
 import argparse
@@ -75,6 +78,7 @@ def block_figures(work, block):
     log_dir = base / "logs" / PLATFORM / block / "base"
     report = block_report(base / "reports" / PLATFORM / block / "base" / "6_block.rpt")
     route = read_json(log_dir / "5_2_route.json")
+    final = read_json(log_dir / "6_report.json")
 
     figures = {name: report.get(name) for name in ("cells", "macros", "area")}
     for corner in CORNERS:
@@ -82,6 +86,9 @@ def block_figures(work, block):
             figures[f"{check} {corner}"] = report.get(f"{check} {corner}")
     figures["drc"] = metric(route, "detailedroute__route__drc_errors")
     figures["unrouted"] = report.get("unrouted")
+    figures["slew"] = metric(final, "finish__timing__drv__max_slew")
+    figures["capacitance"] = metric(final, "finish__timing__drv__max_cap")
+    figures["fanout"] = metric(final, "finish__timing__drv__max_fanout")
     figures["time"] = run_time(log_dir)
     return figures
 
@@ -97,6 +104,9 @@ def problems(figures):
         found.append(f"{figures['drc']:.0f} DRC violations")
     if figures["unrouted"]:
         found.append(f"{figures['unrouted']:.0f} unrouted nets")
+    for check in ("slew", "capacitance"):
+        if figures[check]:
+            found.append(f"{figures[check]:.0f} {check} violations")
     return found
 
 
@@ -112,7 +122,7 @@ def main():
 
     header = ["block", "cells", "macros", "area um2"]
     header += [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
-    header += ["drc", "unrouted", "minutes", "result"]
+    header += ["drc", "unrouted", "slew", "cap", "fanout", "minutes", "result"]
     print(" | ".join(header))
 
     failed = False
@@ -131,6 +141,9 @@ def main():
         row += [
             show(figures["drc"], ".0f"),
             show(figures["unrouted"], ".0f"),
+            show(figures["slew"], ".0f"),
+            show(figures["capacitance"], ".0f"),
+            show(figures["fanout"], ".0f"),
             show(None if figures["time"] is None else figures["time"] / 60, ".0f"),
             "pass" if not found else "FAIL: " + ", ".join(found),
         ]
