@@ -15,6 +15,7 @@ task automatic test_golden_double();
   logic [7:0] sticky;
   logic [7:0] data[$];
   longint load_cycle;
+  int load_window;
   int indices[$];
   watchdog_limit = 400_000;
   env.ro_rx.ready_percent = 100;
@@ -63,15 +64,17 @@ task automatic test_golden_double();
   up_stale_old = env.params.copy();
   load_cycle = env.now();
   up_open_window(load_cycle, 20_000);
+  load_window = env.uncertain_last.size() - 1;
   words = {reloaded};
   env.param_load(double_address, words);
   env.param_check(double_address, 1);
   up_read8(RegParamStatus, status);
   if (status[0] !== 1'b0)
     env.error($sformatf("PARAM_STATUS %h after the word was loaded again", status));
+  // enter_run adds a window of its own, so the load's window is closed by its index
   env.enter_run();
   env.loose_last[$] = env.relative(env.now()) + 64;
-  env.uncertain_last[$] = env.relative(env.now()) + 64;
+  env.uncertain_last[load_window] = env.relative(env.now()) + 64;
 
   // no further uncorrectable reads once the word is loaded
   up_read16(up_counter_pointer(CntGoldenUncorrectable), uncorrectable);
