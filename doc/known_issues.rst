@@ -41,22 +41,6 @@ Targets and sign-off
        STATUS is read over I2C, and the readout link, fast commands and upsets are
        not exercised at gate level. The frame test passed on the full netlist with
        200 of 200 frames in 1,303 s of Icarus (7,634 cycles, 2.1 GB).
-   * - Cover point of entering the run state with the store busy
-     - ``cov_enter_run_store_was_busy`` asks for the run state entered in the cycle
-       after the weight store reported work, which the run-state rule never allows,
-       so it is never hit and ``coverage-report`` is listed in
-       ``dv/known_failures.list``. ``top-run_pending`` requests the run state while
-       priority scrubs wait and hits ``status_read.run_pending.set``,
-       ``status_read.store_busy.set`` and ``cov_leave_run_store_busy``. The point
-       should be rewritten to follow a request made while the store is busy.
-
-Design weaknesses
------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
    * - Uncorrectable marks not triplicated
      - The weight store keeps one mark per parameter word (2,373 flops) with the
        voted reset instead of triplicating them. Every scrub read rewrites its word's
@@ -112,9 +96,6 @@ Design weaknesses
      - The campaign lets the design's assertions fail without stopping and lists
        them, because they presume no upset. ``a_write_clean`` of ``bz_param_bank``
        fires when an upset lands just after a scrub write.
-   * - Encoder phase copy without a directed test
-     - The encoder's triplicated copy of the slot phase (``u_encoder.u_phase``) is
-       reached only by the random campaign, not by a directed upset test.
    * - Refresh bound after reset
      - The 2,747 cycles within which the working copy is complete after a hard reset
        count sweep reads. The last word reaches its bank six cycles after its read,
