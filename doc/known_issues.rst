@@ -18,13 +18,14 @@ Targets and sign-off
        tree. Only the capture lane has been placed and
        routed, so the pre-placement figure is not yet confirmed by a layout of each
        unit.
-   * - Latency buffer layout not routed
-     - ``make pnr PNR_BLOCK=bz_latency_buffer`` stopped in global routing after two
-       attempts, with 123 overflows in the 81 um channels between macro rows, where
-       the 40 um placement halos leave no room for cells. After clock-tree synthesis
-       the worst setup slack was +3.74 ns and the worst hold slack +0.20 ns over both
-       corners. Rows facing in pairs across one wider channel, with smaller halos,
-       have not been tried.
+   * - Latency buffer layout over the fanout limit
+     - ``make pnr PNR_BLOCK=bz_latency_buffer`` routes the unit with no DRC
+       violation, unrouted net, slew or capacitance violation and no negative slack.
+       Three drivers remain over the platform's fanout limit of 8: the clock root
+       buffer with 16 loads and two repair buffers with 12 and 9. The hold slack at
+       the fast corner, +0.19 ns, is positive but below the flow's 0.2 ns repair
+       margin. The flow does not run its power-grid check, which was run by hand on
+       the floorplan (every macro strap joined).
    * - Scorer, convolution filter and dense latent layouts not finished
      - One attempt of ``make pnr`` on ``bz_scorer``, ``bz_conv_filter`` and
        ``bz_dense_latent`` was stopped in detailed routing. After global routing the

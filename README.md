@@ -100,11 +100,11 @@ also 20 %, and a port with logic on both sides half the period.
 
 | Block | Layout | Cells after synthesis |
 |---|---|---|
-| `bz_latency_buffer` | whole unit, 17 SRAM macros in a fixed grid, 2.4 x 1.5 mm die | 1,011 and 17 macros |
-| `bz_capture_lane` | one of the 64 capture lanes | 3,011 |
-| `bz_scorer` | whole unit | 19,308 |
-| `bz_conv_filter` | one of the eight filters | 27,872 |
-| `bz_dense_latent` | one of the 16 latents | 33,245 |
+| `bz_latency_buffer` | whole unit, 17 SRAM macros in four pairs of rows facing one pin channel each, 1.77 x 1.63 mm die | 1,137 and 17 macros |
+| `bz_capture_lane` | one of the 64 capture lanes | 3,159 |
+| `bz_scorer` | whole unit | 19,418 |
+| `bz_conv_filter` | one of the eight filters | 27,688 |
+| `bz_dense_latent` | one of the 16 latents | 33,980 |
 
 ## Measured results
 
@@ -113,21 +113,23 @@ also 20 %, and a port with logic on both sides half the period.
 | latency, word 3 to trigger word 0 | 32 cycles on every frame of every top-level test | 32 cycles, every frame | `make top-latency`, `make top-sustained` |
 | throughput | one frame per slot over 5,000 slots, none lost | one frame per slot | `make top-sustained` |
 | scrub round, word 0 to word 0 | at most 2,560 cycles, proved for every input sequence | at most 2,560 cycles | `make formal-scrub`, `make unit-store` |
-| random single upsets, CI seed | 800 upsets over 63,530 flop bits in 7,002 registers and 275,200 SRAM bits: no unflagged frame or record in 46,185 frames and 9,255 records, 32 cycles on every frame, all 202 upset parameter words repaired, the slowest in 2,369 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
+| random single upsets, CI seed | 800 upsets over 63,554 flop bits in 7,002 registers and 275,200 SRAM bits: no unflagged frame or record in 46,709 frames and 9,354 records, 32 cycles on every frame, all 210 upset parameter words repaired, the slowest in 2,366 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
 | random single upsets, four seeds | 6,000 upsets on seeds 101 to 104 over 62,017 flop bits in 6,712 registers and 275,200 SRAM bits: no unflagged frame or record, 32 cycles on every frame, all 1,629 upset parameter words repaired, the slowest in 2,372 cycles (RTL before the registered parameter-write copies) | as above | `make campaign-long` |
+| directed upsets of the weight store's write register, the bank select copies and the encoder's phase copy | 24 flips in the write register on four used words: a control copy is outvoted and counted once in TMR_CORRECTED, a data or parity flip is written as held and its word flagged at use and repaired in 13 to 16 cycles. 44 flips of bank select copies and 99 of the phase copy are all counted in TMR_CORRECTED with every frame equal to the model | every upset outvoted, or flagged and repaired | `make top-store_write_upset`, `make top-bank_select_upset`, `make top-phase_upset` |
 | latents within 1 LSB of the float network | 100.00% of 160,000 latents (10,000 frames), every RTL latent equal to the NumPy integer encoder | at least 99% | `make accuracy` |
 | line and branch coverage of the RTL | 95.9% of Verilator's points over 18 top-level tests without the unit tests, a partial run before the final merges | 90% | `make ci` (coverage-report) |
 | cover points of the test plan | 157 of 162 hit in that partial run; `top-run_pending` hits three of the missing four, and `cov_enter_run_store_was_busy` cannot be hit as written (known issue) | every point hit | `make ci` (coverage-report) |
 | mutants killed | 30 rows. M19 and M31 to M34 killed in their own runs (`make mutant-M19` and so on); the other 25 killed, or waived (M09), in a full run on the RTL before the registered bank write copies; M03, M21, M25 and M29 left the table | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| top-level tests on more seeds | seeds 2 to 4, every top-level test: 59 of 60 runs passed, on the RTL before this release's timing changes. The failing `vectors` on simulator seed 4 came from the testbench depositing the golden copy before the weight store's reset edge and passes since that was fixed. Seeds 5 and 6 were not run to the end | every test passes | `make seeds` |
-| triplicated bits kept as three flops | all 2,950 bits of 344 registers (25 bits constant in all copies) | every bit | `make synth` |
-| synthesized size | 600,998 cells and 19 SRAM macros, 9.00 mm2 of standard cells; dense layer 334,605, convolution 133,706, capture 46,832, readout 30,622, weight store 23,468, scorer 15,600 | | `make synth` |
-| setup slack at 64 MHz, slow corner, before placement | +5.49 ns after design-rule repair, without wires or clock tree (golden SRAM output to the store's read register); hold -0.55 ns before the clock tree | no negative slack | `make synth` |
+| top-level tests on more seeds | seeds 2 and 3: all 48 runs of the 24 top-level tests before `store_write_upset`, `bank_select_upset` and `phase_upset` passed, and those three pass on both seeds in their own runs (`make seed-2-phase_upset` and so on). Seeds 4 to 6 were not run on this RTL | every test passes | `make seeds SEEDS="2 3"` |
+| triplicated bits kept as three flops | all 2,962 bits of 344 registers (25 bits constant in all copies) | every bit | `make synth` |
+| synthesized size | 601,846 cells of which 19 are SRAM macros, 9.01 mm2 of standard cells; dense layer 335,004, convolution 133,835, capture 47,007, readout 30,660, weight store 23,480, scorer 15,695 | | `make synth` |
+| setup slack at 64 MHz, slow corner, before placement | +5.50 ns after design-rule repair, without wires or clock tree (golden SRAM output to the store's read register); hold -0.55 ns before the clock tree | no negative slack | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
 | control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
 | trigger frames of the gate-level netlist from X | 200 of 200 frames equal to NumPy in all 128 bits, word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 7,634 cycles in 1,303 s of Icarus with 2.1 GB | every frame equal, 32 cycles on every frame | `make gate` |
-| layout of the capture lane at 64 MHz | routed, 0 DRC, 0 unrouted, setup +0.81 ns slow and +5.07 ns fast, hold +0.46 and +0.19 ns, 3,255 cells, on the lane before its local setting copies | every net routed, no DRC, no negative slack | `make pnr PNR_BLOCK=bz_capture_lane` |
-| layout of the latency buffer, scorer, convolution filter and dense latent | not finished, see the known issues | as above | `make pnr` |
+| layout of the capture lane at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, setup +0.95 ns slow and +5.16 ns fast, hold +0.41 and +0.19 ns, 3,299 cells | every net routed, no DRC, no negative slack | `make pnr PNR_BLOCK=bz_capture_lane` |
+| layout of the latency buffer at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, setup +4.24 ns slow and +6.62 ns fast, hold +0.66 and +0.19 ns, 7,476 cells of which 2,858 tie the macros' test and mask pins, 1.77 x 1.63 mm die; three drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
+| layout of the scorer, convolution filter and dense latent | not finished, see the known issues | as above | `make pnr` |
 
 The proofs of `make formal` are complete (k-induction or PDR), not bounded: one
 upset copy never changes a voted output, the accept path neither loses nor
