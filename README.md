@@ -114,7 +114,7 @@ also 20 %, and a port with logic on both sides half the period.
 | throughput | one frame per slot over 5,000 slots, none lost | one frame per slot | `make top-sustained` |
 | scrub round, word 0 to word 0 | at most 2,560 cycles, proved for every input sequence | at most 2,560 cycles | `make formal-scrub`, `make unit-store` |
 | random single upsets, CI seed | 800 upsets over 63,554 flop bits in 7,002 registers and 275,200 SRAM bits: no unflagged frame or record in 46,709 frames and 9,354 records, 32 cycles on every frame, all 210 upset parameter words repaired, the slowest in 2,366 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
-| random single upsets, four seeds | 6,000 upsets on seeds 101 to 104 over 62,017 flop bits in 6,712 registers and 275,200 SRAM bits: no unflagged frame or record, 32 cycles on every frame, all 1,629 upset parameter words repaired, the slowest in 2,372 cycles (RTL before the registered parameter-write copies) | as above | `make campaign-long` |
+| random single upsets, four seeds | 6,000 upsets on seeds 101 to 104 over 63,554 flop bits in 7,002 registers and 275,200 SRAM bits: no unflagged frame or record in 344,922 frames and 69,004 records, 32 cycles on every frame, all 1,681 upset parameter words repaired, the slowest in 2,381 cycles | as above | `make campaign-long` |
 | directed upsets of the weight store's write register, the bank select copies and the encoder's phase copy | 24 flips in the write register on four used words: a control copy is outvoted and counted once in TMR_CORRECTED, a data or parity flip is written as held and its word flagged at use and repaired in 13 to 16 cycles. 44 flips of bank select copies and 99 of the phase copy are all counted in TMR_CORRECTED with every frame equal to the model | every upset outvoted, or flagged and repaired | `make top-store_write_upset`, `make top-bank_select_upset`, `make top-phase_upset` |
 | latents within 1 LSB of the float network | 100.00% of 160,000 latents (10,000 frames), every RTL latent equal to the NumPy integer encoder | at least 99% | `make accuracy` |
 | line and branch coverage of the RTL | 98.3% of Verilator's points (569 of 579) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
