@@ -69,7 +69,7 @@ Targets and sign-off
    * - Framer frame registers after the CRC
      - A parity hit in the trigger framer's four frame-word registers is counted but
        cannot set the frame's suspect bit, because the CRC-8 is already computed. The
-       receiver's CRC check finds a single flipped bit (two such frames in each run of
+       receiver's CRC check finds a single flipped bit (two such frames over the four seeds of
        ``make campaign-long``). Two flips in one frame can pass CRC-8. The output
        register after them is triplicated.
    * - Activation fanout into the dense slices
