@@ -92,7 +92,9 @@ SG13G2 at 64 MHz at the slow and fast corners, from `syn/pnr/config.mk` and one
 constraint file, `syn/pnr/bz_block.sdc`. It needs `FLOW_HOME` and `PDK_ROOT`, runs
 outside `make ci` and works in `$(BUILD)/pnr/<block>`. `scripts/pnr_report.py` prints
 one line per block and fails when a figure is missing, when setup or hold slack is
-negative at either corner, or when a DRC violation or an unrouted net remains.
+negative at either corner, when a slew or capacitance limit is exceeded, or when a DRC
+violation or an unrouted net remains. Drivers over the platform's fanout limit of 8
+are counted and do not fail a block.
 Capture, convolution and dense layer are far past 40,000 cells, so one slice of each
 is laid out. An input driven by a register of the neighbouring unit is budgeted 20 %
 of the period outside the block, an output caught by a register of the neighbour
