@@ -122,7 +122,7 @@ also 20 %, and a port with logic on both sides half the period.
 | line and branch coverage of the RTL | 98.3% of Verilator's points (569 of 579) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
 | cover points of the test plan | 172 of 172 hit, none of the 199 points named in `doc/test_plan.rst` missing from the data | every point hit | `make ci` (coverage-report) |
 | mutants killed | 29 of 30 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; M03, M21, M25 and M29 left the table | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| top-level tests on more seeds | seeds 2 and 3: all 48 runs of the 24 top-level tests before `store_write_upset`, `bank_select_upset` and `phase_upset` passed, and those three pass on both seeds in their own runs (`make seed-2-phase_upset` and so on). Seeds 4 to 6 were not run on this RTL | every test passes | `make seeds SEEDS="2 3"` |
+| top-level tests on more seeds | seeds 2, 3 and 4: every one of the 27 top-level tests passes on each seed (seeds 2 and 3 ran the three newest upset tests in their own runs, `make seed-2-phase_upset` and so on). Seeds 5 and 6 were not run on this RTL | every test passes | `make seeds SEEDS="2 3 4"` |
 | triplicated bits kept as three flops | all 2,962 bits of 344 registers (25 bits constant in all copies) | every bit | `make synth` |
 | synthesized size | 601,846 cells of which 19 are SRAM macros, 9.01 mm2 of standard cells; dense layer 335,004, convolution 133,835, capture 47,007, readout 30,660, weight store 23,480, scorer 15,695 | | `make synth` |
 | setup slack at 64 MHz, slow corner, before placement | +5.50 ns after design-rule repair, without wires or clock tree (golden SRAM output to the store's read register); hold -0.55 ns before the clock tree | no negative slack | `make synth` |
