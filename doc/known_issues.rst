@@ -11,29 +11,24 @@ Targets and sign-off
    :header-rows: 1
    :widths: 30 70
 
-   * - Timing at 64 MHz not shown after placement
-     - ``make synth`` maps for delay at the clock period, repairs slew, capacitance
-       and fanout and times the unplaced netlist at the slow corner without wires.
-       It reports +5.49 ns of worst setup slack and -0.55 ns of hold slack before the clock
-       tree. Only the capture lane has been placed and
-       routed, so the pre-placement figure is not yet confirmed by a layout of each
-       unit.
-   * - Latency buffer layout over the fanout limit
-     - ``make pnr PNR_BLOCK=bz_latency_buffer`` routes the unit with no DRC
-       violation, unrouted net, slew or capacitance violation and no negative slack.
-       Three drivers remain over the platform's fanout limit of 8: the clock root
-       buffer with 16 loads and two repair buffers with 12 and 9. The hold slack at
-       the fast corner, +0.19 ns, is positive but below the flow's 0.2 ns repair
-       margin. The flow does not run its power-grid check, which was run by hand on
-       the floorplan (every macro strap joined).
-   * - Scorer, convolution filter and dense latent layouts not finished
-     - One attempt of ``make pnr`` on ``bz_scorer``, ``bz_conv_filter`` and
-       ``bz_dense_latent`` was stopped in detailed routing. After global routing the
-       worst setup slack over both corners was +1.06, +3.17 and +0.31 ns and the
-       worst hold slack +0.22, +0.21 and +0.22 ns. These runs and the routed capture
-       lane took the RTL before the parameter-write copies, the local setting copies
-       and the output-register changes, so every layout figure must be measured
-       again.
+   * - Item
+     - Figure and state
+   * - Timing of the whole design not shown after placement
+     - ``make pnr`` routes the latency buffer, the scorer and one slice each of
+       capture, convolution and dense layer with positive setup and hold slack at
+       both corners. The full design, about 600,000 cells, has not been placed, so
+       the wires between units and between the 16 dense slices are timed only
+       without wires by ``make synth`` (+5.50 ns setup before placement, -0.55 ns
+       hold before the clock tree).
+   * - Drivers over the fanout limit and thin hold margin in the layouts
+     - Every block of ``make pnr`` routes without a slew or capacitance violation, but
+       drivers remain over the platform's fanout limit of 8: one in the capture
+       lane, 3 in the latency buffer (the clock root buffer with 16 loads and two
+       repair buffers), 107 in the scorer, 53 in the convolution filter and 125 in
+       the dense latent. The worst hold slack at the fast corner, +0.19 to +0.20 ns,
+       is positive but at or below the flow's 0.2 ns repair margin in every block.
+       The flow does not run its power-grid check, which was run by hand on the
+       latency buffer's floorplan (every macro strap joined).
    * - Gate-level test without delays and on the trigger link only
      - ``make gate`` simulates the netlist of ``make synth`` in Icarus from X without
        the cell delays (``-gno-specify``), so it shows function and a known state
@@ -42,6 +37,16 @@ Targets and sign-off
        STATUS is read over I2C, and the readout link, fast commands and upsets are
        not exercised at gate level. The frame test passed on the full netlist with
        200 of 200 frames in 1,303 s of Icarus (7,634 cycles, 2.1 GB).
+
+Design weaknesses
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Weakness
+     - Effect and state
    * - Uncorrectable marks not triplicated
      - The weight store keeps one mark per parameter word (2,373 flops) with the
        voted reset instead of triplicating them. Every scrub read rewrites its word's

@@ -132,7 +132,8 @@ also 20 %, and a port with logic on both sides half the period.
 | layout of the capture lane at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, setup +0.95 ns slow and +5.16 ns fast, hold +0.41 and +0.19 ns, 3,299 cells; one driver over the fanout limit of 8 | every net routed, no DRC, no negative slack | `make pnr PNR_BLOCK=bz_capture_lane` |
 | layout of the latency buffer at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, setup +4.24 ns slow and +6.62 ns fast, hold +0.66 and +0.19 ns, 7,476 cells of which 2,858 tie the macros' test and mask pins, 1.77 x 1.63 mm die; three drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
 | layout of the scorer at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, setup +1.64 ns slow and +3.45 ns fast, hold +0.48 and +0.20 ns, 20,851 cells; 107 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_scorer` |
-| layout of the convolution filter and dense latent | not finished, see the known issues | as above | `make pnr` |
+| layout of the convolution filter at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, setup +4.05 ns slow and +6.28 ns fast, hold +0.48 and +0.20 ns, 22,321 cells; 53 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_conv_filter` |
+| layout of the dense latent at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, setup +1.00 ns slow and +3.20 ns fast, hold +0.49 and +0.20 ns, 28,446 cells; 125 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dense_latent` |
 
 The proofs of `make formal` are complete (k-induction or PDR), not bounded: one
 upset copy never changes a voted output, the accept path neither loses nor
