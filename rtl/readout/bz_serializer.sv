@@ -43,13 +43,13 @@ module bz_serializer
   localparam int unsigned AgeWidth = 2;
   localparam logic [AgeWidth-1:0] HeadSettled = AgeWidth'(2);
 
-  // a quarter is loaded one word ahead of its first data word
-  function automatic logic [WordWidth-1:0] load_word(int unsigned quarter_index);
-    return WordWidth'(int'(FirstDataWord) + quarter_index * QuarterWords - 1);
-  endfunction
-
   function automatic logic [WordWidth-1:0] first_word(int unsigned quarter_index);
     return WordWidth'(int'(FirstDataWord) + quarter_index * QuarterWords);
+  endfunction
+
+  // a quarter is loaded one word ahead of its first data word
+  function automatic logic [WordWidth-1:0] load_word(int unsigned quarter_index);
+    return first_word(quarter_index) - WordWidth'(1);
   endfunction
 
   typedef enum logic [1:0] {
