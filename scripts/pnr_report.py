@@ -2,8 +2,10 @@
 """Figures of the place-and-route runs of make pnr, one line per block.
 
 Fails when a figure is missing or unreadable, when a corner has negative setup or hold
-slack, when a slew or capacitance limit is exceeded, or when the router left DRC
-violations or unrouted nets. Drivers over the platform's fanout limit are counted but
+slack, when a slew or capacitance limit is exceeded, when the router left DRC
+violations or unrouted nets, or when the power-grid check of syn/pnr/power_grid.tcl
+is missing or found a supply pin off VDD or VSS or an instance not connected to the
+grid. Drivers over the platform's fanout limit are counted but
 do not fail a block, because that limit only steers repair and the slew and load it
 protects are checked themselves.
 """
@@ -17,6 +19,7 @@ import sys
 
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
+SUPPLIES = ("VDD", "VSS")
 
 
 def read_json(path):
@@ -52,7 +55,7 @@ def block_report(path):
         # sta reports a slack of about 1e30 when no path is constrained
         if not math.isfinite(value) or abs(value) > 1e6:
             continue
-        if len(words) == 3 and words[0] in ("setup", "hold"):
+        if len(words) == 3 and words[0] in ("setup", "hold", "pg_pins", "pg_grid"):
             figures[f"{words[0]} {words[1]}"] = value
         elif len(words) == 2:
             figures[words[0]] = value
@@ -86,6 +89,9 @@ def block_figures(work, block):
             figures[f"{check} {corner}"] = report.get(f"{check} {corner}")
     figures["drc"] = metric(route, "detailedroute__route__drc_errors")
     figures["unrouted"] = report.get("unrouted")
+    for net in SUPPLIES:
+        figures[f"pg_pins {net}"] = report.get(f"pg_pins {net}")
+        figures[f"pg_grid {net}"] = report.get(f"pg_grid {net}")
     figures["slew"] = metric(final, "finish__timing__drv__max_slew")
     figures["capacitance"] = metric(final, "finish__timing__drv__max_cap")
     figures["fanout"] = metric(final, "finish__timing__drv__max_fanout")
@@ -107,11 +113,24 @@ def problems(figures):
     for check in ("slew", "capacitance"):
         if figures[check]:
             found.append(f"{figures[check]:.0f} {check} violations")
+    for net in SUPPLIES:
+        if figures[f"pg_pins {net}"]:
+            found.append(f"{figures[f'pg_pins {net}']:.0f} supply pins off {net}")
+        if figures[f"pg_grid {net}"] is not None and figures[f"pg_grid {net}"] != 1:
+            found.append(f"{net} grid not connected")
     return found
 
 
 def show(value, form):
     return "-" if value is None else format(value, form)
+
+
+def grid_state(figures):
+    values = [figures[f"{check} {net}"] for net in SUPPLIES for check in ("pg_pins", "pg_grid")]
+    if any(value is None for value in values):
+        return "-"
+    good = all(figures[f"pg_pins {net}"] == 0 and figures[f"pg_grid {net}"] == 1 for net in SUPPLIES)
+    return "connected" if good else "FAULT"
 
 
 def main():
@@ -122,7 +141,7 @@ def main():
 
     header = ["block", "cells", "macros", "area um2"]
     header += [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
-    header += ["drc", "unrouted", "slew", "cap", "fanout", "minutes", "result"]
+    header += ["drc", "unrouted", "slew", "cap", "fanout", "power grid", "minutes", "result"]
     print(" | ".join(header))
 
     failed = False
@@ -144,6 +163,7 @@ def main():
             show(figures["slew"], ".0f"),
             show(figures["capacitance"], ".0f"),
             show(figures["fanout"], ".0f"),
+            grid_state(figures),
             show(None if figures["time"] is None else figures["time"] / 60, ".0f"),
             "pass" if not found else "FAIL: " + ", ".join(found),
         ]

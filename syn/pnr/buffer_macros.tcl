@@ -104,6 +104,12 @@ puts "placed $placed macros"
 # Write data of a column enters on the left edge and its read data leaves on the right
 # edge, both within that column's channel. Control, metadata and the check columns' read
 # data use the channel of the check pair.
+# The bit ranges follow the packed layouts of lb_wr_t and rd_rsp_t in bz_pkg: data column
+# c is lb_wr_i[64c +: 64] and rd_rsp_o[24 + 64c +: 64]. They are checked against the
+# block's ports below: every bit named here must be a port bit, and every port bit must
+# be in exactly one region, so a changed port width stops the flow.
+set region_of [dict create]
+
 proc bits { port low high } {
   set names {}
   for { set bit $low } { $bit <= $high } { incr bit } {
@@ -118,18 +124,43 @@ proc channel_region { edge pair } {
   return "$edge:[format %.2f [expr {$low + 4}]]-[format %.2f [expr {$high - 4}]]"
 }
 
+proc constrain_pins { names edge pair } {
+  global block region_of
+  foreach name $names {
+    if { [$block findBTerm $name] == "NULL" } {
+      utl::error FLW 2 "pin region names $name, which is not a port of [$block getName]"
+    }
+    if { [dict exists $region_of $name] } {
+      utl::error FLW 3 "port $name is in two pin regions"
+    }
+    dict set region_of $name "$edge $pair"
+  }
+  set_io_pin_constraint -pin_names $names -region [channel_region $edge $pair]
+}
+
 for { set column 0 } { $column < 3 } { incr column } {
   set pair [lsearch -exact $pair_order $column]
   set low [expr {64 * $column}]
-  set_io_pin_constraint -pin_names [bits lb_wr_i $low [expr {$low + 63}]] \
-    -region [channel_region left $pair]
-  set_io_pin_constraint -pin_names [bits rd_rsp_o [expr {24 + $low}] [expr {24 + $low + 63}]] \
-    -region [channel_region right $pair]
+  constrain_pins [bits lb_wr_i $low [expr {$low + 63}]] left $pair
+  constrain_pins [bits rd_rsp_o [expr {24 + $low}] [expr {24 + $low + 63}]] right $pair
 }
 
 set pair [lsearch -exact $pair_order check]
-set_io_pin_constraint -pin_names [concat clk_i [bits rst_ni 0 2] [bits slot_i 0 47] \
-  [bits lb_wr_i 192 202] [bits lb_meta_wr_i 0 25] [bits rd_req_i 0 8]] \
-  -region [channel_region left $pair]
-set_io_pin_constraint -pin_names [concat [bits rd_rsp_o 0 23] [bits rd_rsp_o 216 234] \
-  [bits events_o 0 19]] -region [channel_region right $pair]
+constrain_pins [concat clk_i [bits rst_ni 0 2] [bits slot_i 0 47] [bits lb_wr_i 192 202] \
+  [bits lb_meta_wr_i 0 25] [bits rd_req_i 0 8]] left $pair
+constrain_pins [concat [bits rd_rsp_o 0 23] [bits rd_rsp_o 216 234] [bits events_o 0 19]] \
+  right $pair
+
+set unplaced {}
+foreach bterm [$block getBTerms] {
+  if { [$bterm getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { ![dict exists $region_of [$bterm getName]] } {
+    lappend unplaced [$bterm getName]
+  }
+}
+if { [llength $unplaced] > 0 } {
+  utl::error FLW 4 "ports without a pin region: [lrange $unplaced 0 9]"
+}
+puts "pin regions for [dict size $region_of] port bits"

@@ -37,6 +37,9 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $report "unrouted $unrouted"
+
+source [file join [file dirname $::env(POST_FINAL_REPORT_TCL)] power_grid.tcl]
+bz_power_grid_check $report
 close $report
 
 foreach corner $::env(CORNERS) {
