@@ -81,7 +81,6 @@ module bz_trig_framer
   typedef struct packed {
     logic training_frame;
     logic suspect_frame;
-    logic parity_hit;
   } framer_events_t;
 
   logic [PendingWidth-1:0] pending_d;
@@ -95,6 +94,7 @@ module bz_trig_framer
   framer_events_t events_d;
   framer_events_t events_q;
   logic [NumTmr-1:0] mismatch;
+  logic [FrameWords-1:0] word_mismatch;
 
   logic restart;
   logic [PrbsWidth-1:0] prbs_next;
@@ -105,7 +105,6 @@ module bz_trig_framer
   logic [Crc8Width-1:0] crc;
   logic [TrigFrameWidth-1:0] frame;
   logic [FrameWords-1:0][TrigWidth-1:0] frame_q;
-  logic [FrameWords-1:0] frame_error;
 
   // link resets in flight, one tap per cycle
   assign pending_d = {pending_q[PendingWidth-2:0], cmd_i.link_reset};
@@ -240,16 +239,19 @@ module bz_trig_framer
 
   assign frame = {body, crc};
 
-  // frame register, one parity group per link word
+  // The frame words follow the crc and are triplicated. A bit flipped here would leave
+  // unflagged, with only the receiver's crc check to find it.
   for (genvar w = 0; w < FrameWords; w++) begin : g_frame
-    bz_par_reg #(
-        .Width(TrigWidth)
+    bz_tmr_reg #(
+        .T(logic [TrigWidth-1:0]),
+        .ResetValue('0)
     ) u_word (
         .clk_i,
-        .en_i   (trig_req_i.valid),
-        .d_i    (frame[TrigFrameWidth-1-w*TrigWidth-:TrigWidth]),
-        .q_o    (frame_q[w]),
-        .error_o(frame_error[w])
+        .rst_ni,
+        .en_i      (trig_req_i.valid),
+        .d_i       (frame[TrigFrameWidth-1-w*TrigWidth-:TrigWidth]),
+        .q_o       (frame_q[w]),
+        .mismatch_o(word_mismatch[w])
     );
   end
 
@@ -293,12 +295,9 @@ module bz_trig_framer
   );
 
   // events
-  // a parity hit behind the crc is only counted, since the flipped bit already fails the crc
-  // of its frame at the receiver
   assign events_d.training_frame = trig_req_i.valid && (upcoming_q.mode != TrainNone);
   assign events_d.suspect_frame = trig_req_i.valid && (upcoming_q.mode == TrainNone)
       && trig_req_i.present && trig_req_i.suspect;
-  assign events_d.parity_hit = link_q.loaded && (|frame_error);
 
   bz_tmr_reg #(
       .T(framer_events_t),
@@ -321,8 +320,7 @@ module bz_trig_framer
     events_o = '0;
     events_o.training_frame = events_q.training_frame;
     events_o.suspect_frame = events_q.suspect_frame;
-    events_o.parity_hit = events_q.parity_hit;
-    events_o.tmr_mismatch = |mismatch;
+    events_o.tmr_mismatch = |mismatch || |word_mismatch;
   end
 
 `ifndef SYNTHESIS
