@@ -1,6 +1,5 @@
 rtl/common/bz_pkg.sv
 rtl/common/bz_tmr_reg.sv
-rtl/common/bz_par_reg.sv
 rtl/common/bz_crc.sv
 rtl/common/bz_rst_vote.sv
 rtl/common/bz_rst_sync.sv

@@ -23,7 +23,6 @@ module tb_framer;
     kind_e kind;
     int prbs_index;
     logic [LinkFrameBits-1:0] frame;
-    bit upset;
   } frame_info_t;
 
   logic clk = 1'b0;
@@ -43,7 +42,8 @@ module tb_framer;
   int unsigned checks = 0;
   int unsigned cycle = 0;
   int unsigned kind_count[kind_e];
-  int unsigned upset_frames = 0;
+  int unsigned word_upsets = 0;
+  bit word_copy_hit[4][3];
   int unsigned tmr_upsets = 0;
   int unsigned out_upsets = 0;
   int unsigned last_upset_cycle = 0;
@@ -136,17 +136,16 @@ module tb_framer;
   bit planned_resets[int];
   int reset_rate = 0;
   int upset_rate = 0;
+  int directed_upsets[$];
   logic [TrigWidth-1:0] exp_word[int];
   int exp_index[int];
   int exp_slot[int];
   bit exp_training_frame[int];
   bit exp_suspect_frame[int];
-  bit exp_parity[int];
   bit exp_training_level[int];
   bit training_level = 1'b0;
   int first_word_cycle = -1;
   int last_load_cycle = -1;
-  int last_load_slot = -1;
   frame_info_t frames[int];
   logic [LinkFrameBits-1:0] received[int];
 
@@ -212,7 +211,6 @@ module tb_framer;
     info.throttle = throttle;
     info.kind = training_kind(slot, info.prbs_index);
     if (info.kind == KindData && !req.present) info.kind = KindIdle;
-    info.upset = 1'b0;
     info.frame = expected_frame(info);
     frames[slot] = info;
     t = cycle;
@@ -226,7 +224,6 @@ module tb_framer;
     exp_suspect_frame[t+1] = info.kind == KindData && req.suspect;
     exp_training_level[t+1] = info.kind inside {KindAlign, KindPrbs};
     last_load_cycle = t;
-    last_load_slot = slot;
   endtask
 
   // one cycle of stimulus, driven after the negedge
@@ -256,11 +253,21 @@ module tb_framer;
       end
     end
     @(negedge clk);
-    if (running && last_load_cycle >= 0 && upset_rate > 0 && $urandom_range(
+    if (running && directed_upsets.size() > 0 && next_word_index() == directed_upsets[0] / 3)
+    begin
+      #1;
+      upset_word(directed_upsets[0] / 3, directed_upsets[0] % 3);
+      void'(directed_upsets.pop_front());
+    end else if (running && last_load_cycle >= 0 && upset_rate > 0 && $urandom_range(
             1, upset_rate
         ) == 1 && cycle > last_upset_cycle + 2)
       upset_one();
   endtask
+
+  // word that u_out takes at the coming edge, -1 if none
+  function automatic int next_word_index();
+    return exp_index.exists(int'(cycle) + 1) ? exp_index[int'(cycle) + 1] : -1;
+  endfunction
 
   // flip one bit of one copy of a triplicated register
   `define FLIP_COPY(register, copy) \
@@ -272,31 +279,46 @@ module tb_framer;
       dut.register.g_copy[2].value_q[bit_index] = !dut.register.g_copy[2].value_q[bit_index]; \
   endcase
 
-  // frame register upsets must end in a parity hit and a frame the receiver rejects
+  // One copy of a frame word is flipped. The vote must keep the word on the link, which
+  // the frame checks see, and the mismatch must be flagged until the copy is refreshed.
+  task automatic upset_word(input int word, input int copy);
+    int bit_index;
+    case (word)
+      0: begin
+        `FLIP_COPY(g_frame[0].u_word, copy)
+      end
+      1: begin
+        `FLIP_COPY(g_frame[1].u_word, copy)
+      end
+      2: begin
+        `FLIP_COPY(g_frame[2].u_word, copy)
+      end
+      default: begin
+        `FLIP_COPY(g_frame[3].u_word, copy)
+      end
+    endcase
+    #1;
+    check(events.tmr_mismatch, $sformatf("tmr_mismatch after an upset of word %0d copy %0d", word,
+                                         copy));
+    word_copy_hit[word][copy] = 1'b1;
+    word_upsets++;
+    last_upset_cycle = cycle;
+  endtask
+
   task automatic upset_one();
     int choice;
     int word;
     int bit_index;
     int copy;
     int register;
-    int next_load;
     #1;
     last_upset_cycle = cycle;
     choice = $urandom_range(0, 3);
-    bit_index = $urandom_range(0, TrigWidth - 1);
-    // one upset per held frame, since two flips in one word cancel in its parity
-    if (choice == 0 && int'(cycle) > last_load_cycle && !frames[last_load_slot].upset) begin
-      word = $urandom_range(0, 3);
-      case (word)
-        0: dut.g_frame[0].u_word.data_q[bit_index] = !dut.g_frame[0].u_word.data_q[bit_index];
-        1: dut.g_frame[1].u_word.data_q[bit_index] = !dut.g_frame[1].u_word.data_q[bit_index];
-        2: dut.g_frame[2].u_word.data_q[bit_index] = !dut.g_frame[2].u_word.data_q[bit_index];
-        default: dut.g_frame[3].u_word.data_q[bit_index] = !dut.g_frame[3].u_word.data_q[bit_index];
-      endcase
-      frames[last_load_slot].upset = 1'b1;
-      upset_frames++;
-      next_load = last_load_cycle + 4;
-      for (int c = int'(cycle) + 1; c <= next_load + 1; c++) exp_parity[c] = 1'b1;
+    // mostly the word that the output register takes at the coming edge
+    if (choice == 0 && int'(cycle) > last_load_cycle) begin
+      word = next_word_index();
+      if (word < 0 || $urandom_range(0, 3) == 0) word = $urandom_range(0, 3);
+      upset_word(word, $urandom_range(0, 2));
     end else if (choice == 1 && int'(cycle) >= first_word_cycle && first_word_cycle >= 0) begin
       copy = $urandom_range(0, 2);
       `FLIP_COPY(u_out, copy)
@@ -334,11 +356,6 @@ module tb_framer;
     logic [LinkFrameBits-1:0] f;
     info = frames[slot];
     f = received[slot];
-    if (info.upset) begin
-      check(f == info.frame || f[7:0] != crc8_serial(LinkFrameBits'(f[LinkFrameBits-1:8]), BodyBits
-            ), $sformatf("slot %0d: upset frame passes the crc", slot));
-      return;
-    end
     check(f[7:0] == crc8_serial(LinkFrameBits'(f[LinkFrameBits-1:8]), BodyBits), $sformatf(
           "slot %0d: crc", slot));
     check(f[125:118] == info.req.tag && f[8] == info.throttle, $sformatf("slot %0d: tag", slot));
@@ -375,10 +392,8 @@ module tb_framer;
       slot = exp_slot[c];
       k = exp_index[c];
       check(trig_valid && trig_first == (k == 0), $sformatf("valid and first with word %0d", k));
-      if (!frames[slot].upset) begin
-        check(trig_data == exp_word[c], $sformatf(
-              "slot %0d word %0d: %h, expected %h", slot, k, trig_data, exp_word[c]));
-      end
+      check(trig_data == exp_word[c], $sformatf(
+            "slot %0d word %0d: %h, expected %h", slot, k, trig_data, exp_word[c]));
       received[slot][LinkFrameBits-1-32*k-:32] = trig_data;
       if (k == 3) check_fields(slot);
     end else begin
@@ -387,7 +402,6 @@ module tb_framer;
     end
     e.training_frame = exp_training_frame.exists(c) && exp_training_frame[c];
     e.suspect_frame = exp_suspect_frame.exists(c) && exp_suspect_frame[c];
-    e.parity_hit = exp_parity.exists(c);
     check(events == e, $sformatf("events %b, expected %b", events, e));
     check(training == training_level, "training_o");
   end
@@ -410,14 +424,12 @@ module tb_framer;
     exp_slot.delete();
     exp_training_frame.delete();
     exp_suspect_frame.delete();
-    exp_parity.delete();
     exp_training_level.delete();
     frames.delete();
     received.delete();
     training_level   = 1'b0;
     first_word_cycle = -1;
     last_load_cycle  = -1;
-    last_load_slot   = -1;
     repeat (3) tick();
   endtask
 
@@ -482,11 +494,21 @@ module tb_framer;
     upset_rate = 0;
     run_slots(4);
 
+    // every copy of every frame word, flipped just before u_out takes that word
+    for (int k = 0; k < 3; k++) begin
+      for (int w = 0; w < 4; w++) directed_upsets.push_back(3 * w + k);
+    end
+    run_slots(20);
+    check(directed_upsets.size() == 0, "directed word upsets left over");
+    foreach (word_copy_hit[w, k]) begin
+      check(word_copy_hit[w][k], $sformatf("word %0d copy %0d never upset", w, k));
+    end
+
     foreach (kind_count[kind]) $display("frames %s: %0d", kind.name(), kind_count[kind]);
-    $display("checks %0d, upset frames %0d, output upsets %0d, tmr upsets %0d, errors %0d", checks,
-             upset_frames, out_upsets, tmr_upsets, errors);
+    $display("checks %0d, word upsets %0d, output upsets %0d, tmr upsets %0d, errors %0d", checks,
+             word_upsets, out_upsets, tmr_upsets, errors);
     if (errors == 0 && kind_count[KindData] > 500 && kind_count[KindIdle] > 100 &&
-        kind_count[KindPrbs] > 100 && upset_frames > 0 && tmr_upsets > 0) begin
+        kind_count[KindPrbs] > 100 && word_upsets > 0 && out_upsets > 0 && tmr_upsets > 0) begin
       $display("TEST PASSED");
       $finish;
     end else begin
