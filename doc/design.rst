@@ -194,6 +194,38 @@ The convolution's line buffer is cleared after row 3 and in cycles without
 activations, so that row 0 reads its zero padding from it and no row select sits in
 front of the 288 multipliers. Its parity is checked on every row.
 
+Trigger framer
+--------------
+
+The framer assembles the body of a slot's frame (data, idle or training) and its
+CRC-8 combinationally in cycle 30 and loads the 128-bit result into four 32-bit word
+registers. Word w holds frame bits 127-32w down to 96-32w. A word sequencer then
+moves one word per cycle into the output register that drives ``trig_data_o``, word
+0 in cycle 32. The training step of the next request is prepared a cycle ahead, so
+that the PRBS generator and the training counters stay off the CRC path.
+
+Every framer register is a ``bz_tmr_reg``.
+
+======================  ========================================================
+Register                Contents
+======================  ========================================================
+``u_pending``           link resets in flight, one tap per cycle
+``u_upcoming``          training step of the next request: mode, frames left,
+                        PRBS state
+``u_train``             training state after the last request, training flag
+``g_frame[w].u_word``   frame word w, loaded with each request
+``u_link``              word sequencer: loaded, word index, valid and first
+``u_out``               output register, reset to zero
+``u_events``            training-frame and suspect-frame events
+======================  ========================================================
+
+The frame words and the output register follow the CRC-8, where a parity check could
+only count an upset and the frame would still leave with the flipped bit. With
+triplication a single upset is outvoted and repaired at the next edge, and it is
+counted in TMR_CORRECTED. The frame leaves unchanged, so its suspect bit and CRC-8
+describe the frame on the link. The framer reports no parity hits. The word voters
+add one gate level in front of the word select into ``u_out``.
+
 Unit ports
 ----------
 
@@ -253,6 +285,8 @@ Name                                                Contents
 ``<bank>.g_word[i].word_q`` and ``parity_q``        working parameter words in each
                                                     ``bz_param_bank``
 ``<register>.data_q``, ``<register>.parity_q``      a ``bz_par_reg`` pipeline register
+``u_framer.g_frame[w].u_word.g_copy[k].value_q``    copy k of trigger frame word w, frame
+                                                    bits 127-32w down to 96-32w
 ==================================================  ==========================================
 
 The working parameter banks are ``u_encoder.u_capture.u_pedestal_bank``,

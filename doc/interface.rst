@@ -614,8 +614,9 @@ local select copy in error            slot suspect, PARITY_HITS (dense row selec
                                       weight-store mark copy drops its write or report
 store write register parity hit       PARITY_HITS, the word is written as held, so a
                                       flipped data or parity bit fails parity at use
-framer frame register parity hit      PARITY_HITS only; the registers follow the CRC-8, so
-                                      the receiver's CRC check finds the flipped frame
+trigger frame word register upset     the four frame-word registers are triplicated, so
+                                      a single upset is outvoted, TMR_CORRECTED, and the
+                                      frame is sent unchanged with a good CRC-8
 golden single error                   corrected in the working copy, written back in run
                                       state, GOLDEN_CORRECTED
 golden double error                   working word left as it is, BAD_ADDR,

@@ -71,12 +71,6 @@ Design weaknesses
        end of one round and the start of the next can leave up to 2,373 + 2 x 187
        cycles between two sweep reads of another word. A word that fails parity is
        scrubbed ahead of the sweep, so this matters only for words that are not used.
-   * - Framer frame registers after the CRC
-     - A parity hit in the trigger framer's four frame-word registers is counted but
-       cannot set the frame's suspect bit, because the CRC-8 is already computed. The
-       receiver's CRC check finds a single flipped bit (two such frames over the four seeds of
-       ``make campaign-long``). Two flips in one frame can pass CRC-8. The output
-       register after them is triplicated.
    * - Activation fanout into the dense slices
      - Each bit of the convolution output row reaches all 16 dense latent slices
        (about 128 loads). Registered copies per slice would add a pipeline stage,

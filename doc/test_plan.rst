@@ -218,7 +218,9 @@ Trigger link
        LINK_RESETS and TRAINING_FRAMES
      - ``unit-framer``, ``top-fast_commands``
      - ``trigger_frame.kind.alignment``, ``trigger_frame.kind.prbs``
-   * - Framer register parity hit
+   * - One copy of a trigger frame word upset, also just before the word goes to the
+       output register: outvoted, frame unchanged with a good CRC-8, ``tmr_mismatch``
+       raised, no parity hit
      - ``unit-framer``
      - none
 
