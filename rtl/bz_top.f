@@ -12,6 +12,10 @@ rtl/encoder/bz_param_bank.sv
 rtl/encoder/bz_scorer.sv
 rtl/framer/bz_prbs7.sv
 rtl/framer/bz_trig_framer.sv
+rtl/store/bz_store_port.sv
+rtl/store/bz_store_queue.sv
+rtl/store/bz_store_marks.sv
+rtl/store/bz_store_sweep.sv
 rtl/store/bz_weight_store.sv
 rtl/buffer/bz_latency_buffer.sv
 rtl/readout/bz_accept_ctrl.sv

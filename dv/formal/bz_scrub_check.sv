@@ -1,17 +1,21 @@
 module bz_scrub_check
   import bz_pkg::*;
 #(
+    parameter int unsigned Words = ParamWords,
+    parameter int unsigned Budget = ScrubBudget,
+    parameter int unsigned AddrWidth = ParamAddrWidth,
     parameter int unsigned BudgetWidth = 8
 ) (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic                      grant_sweep_i,
-    input logic [ParamAddrWidth-1:0] sweep_i,
-    input logic [   BudgetWidth-1:0] spent_i
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   grant_sweep_i,
+    input logic [  AddrWidth-1:0] sweep_i,
+    input logic [BudgetWidth-1:0] spent_i
 );
 
-  localparam int unsigned RoundWidth = $clog2(ScrubRoundCycles + 1);
-  localparam int unsigned LastAddr = ParamWords - 1;
+  localparam int unsigned RoundCycles = Words + Budget;
+  localparam int unsigned RoundWidth = $clog2(RoundCycles + 1);
+  localparam int unsigned LastAddr = Words - 1;
 
   // The store's reset asserts on a clock edge, so the first edges after power-up run on
   // random state. Checking starts once a reset has been seen.
@@ -43,7 +47,7 @@ module bz_scrub_check
     end else if (wrap) begin
       round_q   <= '0;
       started_q <= 1'b1;
-    end else if (32'(round_q) < ScrubRoundCycles) begin
+    end else if (32'(round_q) < RoundCycles) begin
       round_q <= round_q + RoundWidth'(1);
     end
   end
@@ -54,10 +58,10 @@ module bz_scrub_check
 
   a_round_bound :
   assert property (@(posedge clk_i) disable iff (!checking)
-                   !started_q || 32'(round_q) < ScrubRoundCycles);
+                   !started_q || 32'(round_q) < RoundCycles);
 
   a_budget :
-  assert property (@(posedge clk_i) disable iff (!checking) 32'(spent_i) <= ScrubBudget);
+  assert property (@(posedge clk_i) disable iff (!checking) 32'(spent_i) <= Budget);
 
   a_sweep_range :
   assert property (@(posedge clk_i) disable iff (!checking) 32'(sweep_i) <= LastAddr);
@@ -68,12 +72,15 @@ module bz_scrub_check
 
 endmodule
 
-bind bz_weight_store bz_scrub_check #(
+bind bz_store_sweep bz_scrub_check #(
+    .Words      (Words),
+    .Budget     (Budget),
+    .AddrWidth  (AddrWidth),
     .BudgetWidth(BudgetWidth)
 ) u_scrub_check (
     .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .grant_sweep_i(grant_sweep),
+    .rst_ni       (rst_voted_ni),
+    .grant_sweep_i(grant_sweep_i),
     .sweep_i      (sweep_q),
     .spent_i      (spent_q)
 );

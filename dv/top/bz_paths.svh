@@ -12,6 +12,6 @@
 `define BZ_TMR_NUMBERS dut.u_timing.u_numbers
 `define BZ_TMR_CFG dut.u_regfile.u_cfg
 `define BZ_TMR_QUEUE dut.u_readout.u_accept_ctrl.u_queue
-`define BZ_TMR_SWEEP dut.u_store.u_sweep
+`define BZ_TMR_SWEEP dut.u_store.u_sweep.u_pointer
 
 `endif

@@ -783,16 +783,16 @@ module tb_store;
     clear_logs();
     tick(100);
     @(negedge clk);
-    dut.u_sweep.g_copy[0].value_q = dut.u_sweep.g_copy[0].value_q ^ 12'h041;
+    dut.u_sweep.u_pointer.g_copy[0].value_q = dut.u_sweep.u_pointer.g_copy[0].value_q ^ 12'h041;
     tick(300);
     @(negedge clk);
-    dut.u_budget.g_copy[1].value_q = dut.u_budget.g_copy[1].value_q ^ 8'h80;
+    dut.u_sweep.u_budget.g_copy[1].value_q = dut.u_sweep.u_budget.g_copy[1].value_q ^ 8'h80;
     tick(300);
     @(negedge clk);
-    dut.u_queue.g_copy[2].value_q = dut.u_queue.g_copy[2].value_q ^ 1'b1;
+    dut.u_queue.u_entries.g_copy[2].value_q = dut.u_queue.u_entries.g_copy[2].value_q ^ 1'b1;
     tick(300);
     @(negedge clk);
-    dut.u_port_ctrl.g_copy[1].value_q = dut.u_port_ctrl.g_copy[1].value_q ^ 5'b01000;
+    dut.u_port.u_port_ctrl.g_copy[1].value_q = dut.u_port.u_port_ctrl.g_copy[1].value_q ^ 5'b01000;
     a = 12'd2000;
     dut.u_golden.mem[a] = dut.u_golden.mem[a] ^ 22'h200000;
     tick(3 * Round);
@@ -806,7 +806,7 @@ module tb_store;
     a = 12'd1111;
     wait_sweep_read(12'd1200);
     @(negedge clk);
-    dut.bad_q[a] = 1'b1;
+    dut.u_marks.bad_q[a] = 1'b1;
     clear_logs();
     hit_fifo.push_back(a);
     tick(12);
@@ -822,13 +822,14 @@ module tb_store;
     check(parity_events == 0, "parity event without an upset mark copy");
 
     // an upset in a group's copy of the mark set is caught by its parity and writes nothing
-    do @(negedge clk); while (!dut.g_mark_group[23].set_q[7]);
-    a = addr_t'(23 * 64) + addr_t'(dut.g_mark_group[23].set_q[5:0]);
-    check(!dut.g_mark_group[23].set_q[6] && !dut.bad_q[a], "stimulus: word already marked");
-    dut.g_mark_group[23].set_q = dut.g_mark_group[23].set_q ^ 8'h40;
+    do @(negedge clk); while (!dut.u_marks.g_mark_group[23].set_q[7]);
+    a = addr_t'(23 * 64) + addr_t'(dut.u_marks.g_mark_group[23].set_q[5:0]);
+    check(!dut.u_marks.g_mark_group[23].set_q[6] && !dut.u_marks.bad_q[a],
+          "stimulus: word already marked");
+    dut.u_marks.g_mark_group[23].set_q = dut.u_marks.g_mark_group[23].set_q ^ 8'h40;
     tick(3);
     @(negedge clk);
-    check(dut.bad_q[a] == 1'b0, "upset mark copy set a mark");
+    check(dut.u_marks.bad_q[a] == 1'b0, "upset mark copy set a mark");
     check(parity_events == 1, $sformatf("%0d parity events for one upset mark copy", parity_events));
 
     // an upset address bit in the port register never redirects a load
@@ -843,7 +844,7 @@ module tb_store;
       @(negedge clk);
       check(dut.u_golden.req_i && dut.u_golden.we_i && dut.u_golden.addr_i == a,
             "stimulus: load not on the port");
-      dut.u_port_data.data_q = dut.u_port_data.data_q ^ (1 << (GoldenCodeWidth + 3));
+      dut.u_port.u_port_data.data_q = dut.u_port.u_port_data.data_q ^ (1 << (GoldenCodeWidth + 3));
       tick(3);
       @(negedge clk);
       check(dut.u_golden.mem[a^12'h008] == other_before, "upset port address wrote another word");
@@ -859,7 +860,7 @@ module tb_store;
       @(negedge clk);
       check(dut.u_golden.req_i && !dut.u_golden.we_i && dut.u_golden.addr_i == a,
             "stimulus: readback not on the port");
-      dut.u_port_data.data_q = dut.u_port_data.data_q ^ (1 << (GoldenCodeWidth + 5));
+      dut.u_port.u_port_data.data_q = dut.u_port.u_port_data.data_q ^ (1 << (GoldenCodeWidth + 5));
       waited = 0;
       do begin
         @(negedge clk);
@@ -871,7 +872,7 @@ module tb_store;
 
     // and a blocked sweep read writes nothing
     wait_sweep_read(12'd1340);
-    dut.u_port_data.data_q = dut.u_port_data.data_q ^ (1 << (GoldenCodeWidth + 4));
+    dut.u_port.u_port_data.data_q = dut.u_port.u_port_data.data_q ^ (1 << (GoldenCodeWidth + 4));
     clear_logs();
     tick(8);
     @(negedge clk);
