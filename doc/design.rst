@@ -18,7 +18,7 @@ Module                 Contents
 ``bz_encoder``         ``bz_capture``, ``bz_conv``, ``bz_dense``, ``bz_scorer``, the
                        triplicated side-band and the alignment delay
 ``bz_param_bank``      working parameter words with parity, placed inside each consumer
-``bz_weight_store``    golden SRAM, sweep, priority queue, load and readback
+``bz_weight_store``    golden SRAM, sweep, priority queue, marks, load and readback
 ``bz_trig_framer``     trigger frames, CRC-8, idle frames, training
 ``bz_latency_buffer``  four data banks, metadata array, SECDED encode, read sequencer
 ``bz_readout``         accept controller, derandomizer, serializer with CRC-16
@@ -149,6 +149,50 @@ popped for two cycles, which leaves one idle cycle on the link after a no-data
 record that is followed at once by another. None of these changes moves an
 interface cycle of the table above.
 
+Weight store
+------------
+
+``bz_weight_store`` holds the golden SRAM ``u_golden`` (``bz_ram_1p``), the decode of
+slow-control requests and parity reports, and four submodules, each with the
+assertions of its own logic.
+
+====================  ==============  ================================================
+Module                Instance        Contents
+====================  ==============  ================================================
+``bz_store_port``     ``u_port``      pending load and readback, port arbitration,
+                                      SECDED encoder, port register (``u_port_ctrl``,
+                                      ``u_port_data``), read and decode stages, SECDED
+                                      decoder, write-back slot
+``bz_store_queue``    ``u_queue``     priority queue entries (``u_entries``), lookup
+                                      and insert stages of the parity reports with
+                                      the forwarding of mark writes
+``bz_store_marks``    ``u_marks``     registered mark set and clear, the mark groups
+                                      with their parity-checked copies, the marks
+                                      (``bad_q``)
+``bz_store_sweep``    ``u_sweep``     sweep pointer (``u_pointer``) and round budget
+                                      (``u_budget``)
+====================  ==============  ================================================
+
+The readback response, the bad-address log, the working-copy write registers
+(``u_write_ctrl`` and ``u_write_data``) and the event register stay in
+``bz_weight_store``.
+
+The store's address map is set by three parameters, whose defaults are the encoder's
+map in ``bz_pkg``.
+
+=============  ========================  ==================================================
+Parameter      Default                   Meaning
+=============  ========================  ==================================================
+``Words``      ``ParamWords`` (2,373)    parameter words, at addresses 0 to Words - 1
+``DataWidth``  ``ParamDataWidth`` (16)   data bits of a word, the SECDED code width follows
+``Budget``     ``ScrubBudget`` (187)     cycles of a round that may be taken from the sweep
+=============  ========================  ==================================================
+
+The golden SRAM holds Words + Budget words, one for every cycle of the longest round
+(2,560 cycles). The 16 cycles reserved for slow control (``ScrubReserve``) are the
+same in every map. The parity bit of the working-copy write comes from
+``param_parity`` in ``bz_pkg``, which knows the word widths of the encoder's map only.
+
 Dense layer
 -----------
 
@@ -249,7 +293,7 @@ Name                                                Contents
                                                     ``u_timing.u_numbers``,
                                                     ``u_regfile.u_cfg``,
                                                     ``u_readout.u_accept_ctrl.u_queue``,
-                                                    ``u_store.u_sweep``
+                                                    ``u_store.u_sweep.u_pointer``
 ``<bank>.g_word[i].word_q`` and ``parity_q``        working parameter words in each
                                                     ``bz_param_bank``
 ``<register>.data_q``, ``<register>.parity_q``      a ``bz_par_reg`` pipeline register
