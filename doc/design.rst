@@ -177,21 +177,28 @@ The readback response, the bad-address log, the working-copy write registers
 (``u_write_ctrl`` and ``u_write_data``) and the event register stay in
 ``bz_weight_store``.
 
-The store's address map is set by three parameters, whose defaults are the encoder's
+The store's address map is set by five parameters, whose defaults are the encoder's
 map in ``bz_pkg``.
 
-=============  ========================  ==================================================
-Parameter      Default                   Meaning
-=============  ========================  ==================================================
-``Words``      ``ParamWords`` (2,373)    parameter words, at addresses 0 to Words - 1
-``DataWidth``  ``ParamDataWidth`` (16)   data bits of a word, the SECDED code width follows
-``Budget``     ``ScrubBudget`` (187)     cycles of a round that may be taken from the sweep
-=============  ========================  ==================================================
+==============  ==============================  ============================================
+Parameter       Default                         Meaning
+==============  ==============================  ============================================
+``Words``       ``ParamWords`` (2,373)          parameter words, at addresses 0 to Words - 1
+``DataWidth``   ``ParamDataWidth`` (16)         data bits of a golden word, the SECDED code
+                                                width follows
+``Budget``      ``ScrubBudget`` (187)           cycles of a round that may be taken from the
+                                                sweep
+``MapRegions``  ``EncoderMapRegions`` (14)      regions of the map
+``Map``         ``EncoderMap``                  base address and working width of each
+                                                region, in rising order from word 0
+==============  ==============================  ============================================
 
 The golden SRAM holds Words + Budget words, one for every cycle of the longest round
 (2,560 cycles). The 16 cycles reserved for slow control (``ScrubReserve``) are the
-same in every map. The parity bit of the working-copy write comes from
-``param_parity`` in ``bz_pkg``, which knows the word widths of the encoder's map only.
+same in every map. The parity bit of the working-copy write covers the address and the
+word at its width in ``Map``, which must agree with the widths that the parameter
+banks of that map check. Elaboration stops on a map whose regions do not rise from
+word 0 or lie outside the words.
 
 Dense layer
 -----------

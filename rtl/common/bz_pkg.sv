@@ -143,6 +143,41 @@ package bz_pkg;
     return 0;
   endfunction
 
+  // Address map of a weight store as regions: every word from a region's base up to the
+  // next region's base has the region's width. A store takes its map as a parameter.
+  localparam int unsigned MapWidthBits = 5;
+
+  typedef struct packed {
+    logic [ParamAddrWidth-1:0] base;
+    logic [MapWidthBits-1:0]   width;
+  } map_region_t;
+
+  localparam int unsigned EncoderMapRegions = 14;
+
+  typedef map_region_t [EncoderMapRegions-1:0] encoder_map_t;
+
+  function automatic encoder_map_t encoder_map();
+    encoder_map_t map;
+    map[0] = '{base: ParamAddrWidth'(ParamPedestalBase), width: MapWidthBits'(PedestalWidth)};
+    map[1] = '{base: ParamAddrWidth'(ParamGainBase), width: MapWidthBits'(GainWidth)};
+    map[2] = '{base: ParamAddrWidth'(ParamZsThresholdBase), width: MapWidthBits'(ZsThresholdWidth)};
+    map[3] = '{base: ParamAddrWidth'(ParamScaleAddr), width: MapWidthBits'(ScaleWidth)};
+    map[4] = '{base: ParamAddrWidth'(ParamConvWeightBase), width: MapWidthBits'(WeightWidth)};
+    map[5] = '{base: ParamAddrWidth'(ParamConvBiasBase), width: MapWidthBits'(BiasWidth)};
+    map[6] = '{base: ParamAddrWidth'(ParamDenseWeightBase), width: MapWidthBits'(WeightWidth)};
+    map[7] = '{base: ParamAddrWidth'(ParamDenseBiasBase), width: MapWidthBits'(BiasWidth)};
+    map[8] = '{base: ParamAddrWidth'(ParamMeanBase), width: MapWidthBits'(MeanWidth)};
+    map[9] = '{base: ParamAddrWidth'(ParamInvVarBase), width: MapWidthBits'(InvVarWidth)};
+    // each 24-bit score threshold takes a 16-bit and an 8-bit word
+    for (int k = 0; k < 4; k++) begin
+      map[10+k] = '{base: ParamAddrWidth'(ParamScoreThrBase + k),
+                    width: MapWidthBits'((k % 2 == 0) ? 16 : 8)};
+    end
+    return map;
+  endfunction
+
+  localparam encoder_map_t EncoderMap = encoder_map();
+
   // broadcast parity over the word at its own width and its address
   function automatic logic param_parity(input logic [ParamAddrWidth-1:0] addr,
                                         input logic [ParamDataWidth-1:0] data);

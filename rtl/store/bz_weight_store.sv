@@ -10,7 +10,9 @@ module bz_weight_store
     // address map
     parameter int unsigned Words = ParamWords,
     parameter int unsigned DataWidth = ParamDataWidth,
-    parameter int unsigned Budget = ScrubBudget
+    parameter int unsigned Budget = ScrubBudget,
+    parameter int unsigned MapRegions = EncoderMapRegions,
+    parameter map_region_t [MapRegions-1:0] Map = EncoderMap
 ) (
     input  logic             clk_i,
     input  logic       [2:0] rst_ni,
@@ -72,6 +74,27 @@ module bz_weight_store
 
   function automatic logic in_range(input addr_t addr);
     return 32'(addr) < Words;
+  endfunction
+
+  // map regions start at word 0 and rise, each within the word count and the word width
+  for (genvar r = 0; r < MapRegions; r++) begin : g_map_check
+    if ((r == 0) ? (Map[r].base != '0) : (Map[r].base <= Map[r-1].base)) begin : g_order
+      $error("map region %0d is out of order", r);
+    end
+    if (32'(Map[r].base) >= Words || 32'(Map[r].width) > DataWidth) begin : g_range
+      $error("map region %0d lies outside the words", r);
+    end
+  end
+
+  // broadcast parity over the word at its width in the map and over its address
+  function automatic logic word_parity(input addr_t addr, input data_t data);
+    int unsigned width;
+    width = 0;
+    for (int r = 0; r < MapRegions; r++) begin
+      if (32'(addr) >= 32'(Map[r].base)) width = 32'(Map[r].width);
+    end
+    if (!in_range(addr)) width = 0;
+    return ^addr ^ ^(data & DataWidth'((32'd1 << width) - 32'd1));
   endfunction
 
   // the voted reset also clears the port request on the clock, on purpose
@@ -301,7 +324,7 @@ module bz_weight_store
   assign write_ctrl_d.scrub  = read_good && read_priority;
   assign write_ctrl_d.addr   = read_addr;
   assign write_data_d.data   = read_word;
-  assign write_data_d.parity = param_parity(read_addr, read_word);
+  assign write_data_d.parity = word_parity(read_addr, read_word);
 
   bz_tmr_reg #(
       .T(wr_ctrl_t),
