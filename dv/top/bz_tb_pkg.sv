@@ -527,6 +527,7 @@ package bz_tb_pkg;
     longint               word0_cycle;
     int unsigned          errors;
     int unsigned          frames;
+    int unsigned          crc_failures;
     bz_trig_frame         ready_frames[$];
     // upset campaigns judge crc failures in the environment
     bit                   crc_judged;
@@ -585,6 +586,7 @@ package bz_tb_pkg;
         decoded.data = (frame[127:126] == TrigHeaderData);
         decoded.suspect = frame[9];
         decoded.crc_ok = (crc8_frame(frame) == frame[7:0]);
+        if (!decoded.crc_ok) crc_failures++;
         if (!decoded.crc_ok && !crc_judged)
           error($sformatf("crc-8 mismatch on slot %0d", decoded.slot), cycle);
         if (decoded.slot != next_slot) error("trigger slot out of order", cycle);
@@ -744,11 +746,8 @@ package bz_tb_pkg;
 
     // upset campaign: a frame or record that differs from the model must be flagged
     bit                     upset_mode;
-    longint                 crc_allowed_first           [$];
-    longint                 crc_allowed_last            [$];
     string                  recent_upsets               [$];
     int unsigned            flagged_frames;
-    int unsigned            crc_failed_frames;
     int unsigned            flagged_records;
     int unsigned            escapes;
     int unsigned            record_failures;
@@ -813,19 +812,6 @@ package bz_tb_pkg;
     function void note_upset(input string text);
       recent_upsets.push_back(text);
       if (recent_upsets.size() > 3) void'(recent_upsets.pop_front());
-    endfunction
-
-    // absolute cycle of word 0 of a slot's trigger frame
-    function longint frame_cycle(input int slot);
-      return trig_rx.lock_cycle + 3 + longint'(TriggerLatency) + 4 * longint'(slot);
-    endfunction
-
-    function bit crc_allowed(input int slot);
-      foreach (crc_allowed_first[i]) begin
-        if (frame_cycle(slot) + 3 >= crc_allowed_first[i] && frame_cycle(slot) <= crc_allowed_last[i])
-          return 1;
-      end
-      return 0;
     endfunction
 
     // one campaign transfer: failures of a record count only when it carries no flag
@@ -928,8 +914,7 @@ package bz_tb_pkg;
             ))
           mask[117:10] = '0;
         if (upset_mode && !frame.crc_ok) begin
-          if (crc_allowed(frame.slot)) crc_failed_frames++;
-          else escape($sformatf("slot %0d trigger frame %h fails crc-8", frame.slot, frame.bits));
+          escape($sformatf("slot %0d trigger frame %h fails crc-8", frame.slot, frame.bits));
         end else if (((frame.bits ^ expected) & mask) != 0) begin
           if (!upset_mode)
             error($sformatf("slot %0d trigger frame %h expected %h", frame.slot, frame.bits,

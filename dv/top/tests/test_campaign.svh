@@ -344,10 +344,6 @@ task automatic test_campaign();
       flop_upsets++;
       flops_hit[index] = 1'b1;
       flop_bits_hit[flop_prefix[index] + longint'(bit_index)] = 1'b1;
-      if (upset_flop_name[index].substr(0, 8) == "u_framer.") begin
-        env.crc_allowed_first.push_back(env.now());
-        env.crc_allowed_last.push_back(env.now() + 64);
-      end
     end else begin
       text = $sformatf("%s bit %0d", key, bit_index);
       memory_upsets++;
@@ -373,11 +369,14 @@ task automatic test_campaign();
            memory_bits_hit.num(), UpsetMemoryBits);
   $display("campaign: %0d parameter words upset, %0d repaired, largest repair %0d cycles, target %0d",
            watched, repaired, largest_repair, ScrubRoundCycles);
-  $display("campaign: %0d frames flagged suspect, %0d failing crc-8 after framer upsets, %0d records flagged, %0d with a crc-16 failure and a flag",
-           env.flagged_frames, env.crc_failed_frames, env.flagged_records,
-           env.ro_rx.flagged_crc_failures);
+  $display("campaign: %0d of %0d trigger frames failing crc-8, %0d frames flagged suspect",
+           env.trig_rx.crc_failures, env.trig_rx.frames, env.flagged_frames);
+  $display("campaign: %0d records flagged, %0d with a crc-16 failure and a flag",
+           env.flagged_records, env.ro_rx.flagged_crc_failures);
   $display("campaign: %0d accepts, %0d slow-control accesses, %0d escapes", campaign_accepts,
            control_accesses, env.escapes);
   if (flop_upsets + memory_upsets != upsets) env.error("not every upset was applied");
+  if (env.trig_rx.crc_failures != 0)
+    env.error($sformatf("%0d trigger frames fail crc-8", env.trig_rx.crc_failures));
   pass_or_fail(upsets * gap_min / 4, campaign_accepts / 2);
 endtask
