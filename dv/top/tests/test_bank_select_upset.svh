@@ -111,13 +111,15 @@ task automatic test_bank_select_upset();
   env.wait_cycles(ScrubRoundCycles);
   sw_expect_banks_clean("after a round");
 
-  $display("bank_select_upset: %0d flips, %0d frames checked, %0d suspect, %0d differ", flips,
-           up_frames, up_flagged, up_wrong);
+  indices = {CntSuspectFrames, CntFramingErrors, CntParityHits};
+  env.check_counters(indices);
+
+  // frames keep arriving during the counter reads, so the frame checks come last
   if (up_frames < 2000) env.error($sformatf("only %0d frames checked", up_frames));
   if (up_wrong != 0 || up_flagged != 0)
     env.error($sformatf(
               "%0d frames differ and %0d are suspect after voted flips", up_wrong, up_flagged));
-  indices = {CntSuspectFrames, CntFramingErrors, CntParityHits};
-  env.check_counters(indices);
+  $display("bank_select_upset: %0d flips, %0d frames checked, %0d suspect, %0d differ", flips,
+           up_frames, up_flagged, up_wrong);
   pass_or_fail(2000, 0);
 endtask

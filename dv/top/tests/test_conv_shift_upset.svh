@@ -41,15 +41,17 @@ task automatic test_conv_shift_upset();
   env.wait_cycles(400);
 
   up_read16(up_counter_pointer(CntTmrCorrected), tmr_after);
-  $display("conv_shift_upset: %0d flips, TMR_CORRECTED %0d -> %0d, %0d frames checked, %0d suspect",
-           flips, tmr_before, tmr_after, up_frames, up_flagged);
   if (tmr_after - tmr_before != flips)
     env.error($sformatf("TMR_CORRECTED rose by %0d for %0d flips", tmr_after - tmr_before, flips));
+  indices = {CntSuspectFrames, CntFramingErrors, CntParityHits};
+  env.check_counters(indices);
+
+  // frames keep arriving during the counter reads, so the frame checks come last
   if (up_frames < 900) env.error($sformatf("only %0d frames checked", up_frames));
   if (up_wrong != 0 || up_flagged != 0)
     env.error($sformatf(
               "%0d frames differ and %0d are suspect after voted flips", up_wrong, up_flagged));
-  indices = {CntSuspectFrames, CntFramingErrors, CntParityHits};
-  env.check_counters(indices);
+  $display("conv_shift_upset: %0d flips, TMR_CORRECTED %0d -> %0d, %0d frames checked, %0d suspect",
+           flips, tmr_before, tmr_after, up_frames, up_flagged);
   pass_or_fail(900, 0);
 endtask

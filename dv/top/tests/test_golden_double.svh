@@ -119,9 +119,9 @@ task automatic test_golden_double();
   if (sticky[StickyGoldenCorrected] !== 1'b1)
     env.error($sformatf("GOLDEN_CORRECTED flag clear, STICKY0 %h", sticky));
 
-  $display("golden_double: %0d frames checked, %0d of them differ under the old word", up_frames,
-           up_alt_differs);
   indices = {CntFramingErrors, CntParityHits};
   env.check_counters(indices);
+  $display("golden_double: %0d frames checked, %0d of them differ under the old word", up_frames,
+           up_alt_differs);
   pass_or_fail(3000, 0);
 endtask

@@ -276,12 +276,12 @@ task automatic test_param_upset();
 
   // clean frames after the last round
   env.wait_cycles(400);
+  indices = {CntSuspectFrames, CntFramingErrors};
+  check_counters_with(indices, CntSuspectFrames,
+                      int'(env.suspect_frames_seen) - env.chain.counts[CntSuspectFrames]);
   if (up_frames < 1500)
     env.error($sformatf("only %0d frames checked by the upset checker", up_frames));
   $display("param_upset: %0d faults, %0d frames checked, %0d suspect, %0d wrong and suspect",
            faults, up_frames, up_flagged, up_wrong_flagged);
-  indices = {CntSuspectFrames, CntFramingErrors};
-  check_counters_with(indices, CntSuspectFrames,
-                      int'(env.suspect_frames_seen) - env.chain.counts[CntSuspectFrames]);
   pass_or_fail(2000, 0);
 endtask

@@ -59,16 +59,18 @@ task automatic test_phase_upset();
 
   up_read16(up_counter_pointer(CntTmrCorrected), tmr_after);
   up_read8(RegSticky0, sticky);
-  $display("phase_upset: %0d flips, TMR_CORRECTED %0d, %0d frames checked, %0d suspect, %0d differ",
-           flips, tmr_after, up_frames, up_flagged, up_wrong);
   if (tmr_after != flips)
     env.error($sformatf("TMR_CORRECTED is %0d after %0d flips", tmr_after, flips));
   if (sticky[StickyTmr] !== 1'b1) env.error($sformatf("TMR flag clear, STICKY0 %h", sticky));
+  indices = {CntSuspectFrames, CntFramingErrors, CntParityHits};
+  env.check_counters(indices);
+
+  // frames keep arriving during the counter reads, so the frame checks come last
   if (up_frames < 900) env.error($sformatf("only %0d frames checked", up_frames));
   if (up_wrong != 0 || up_flagged != 0)
     env.error($sformatf(
               "%0d frames differ and %0d are suspect after voted flips", up_wrong, up_flagged));
-  indices = {CntSuspectFrames, CntFramingErrors, CntParityHits};
-  env.check_counters(indices);
+  $display("phase_upset: %0d flips, TMR_CORRECTED %0d, %0d frames checked, %0d suspect, %0d differ",
+           flips, tmr_after, up_frames, up_flagged, up_wrong);
   pass_or_fail(900, 0);
 endtask

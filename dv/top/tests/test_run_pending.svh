@@ -205,12 +205,12 @@ task automatic test_run_pending();
   rp_serializer_upset();
   env.wait_cycles(800);
 
+  indices = {CntSuspectFrames, CntFramingErrors};
+  check_counters_with(indices, CntSuspectFrames,
+                      int'(env.suspect_frames_seen) - env.chain.counts[CntSuspectFrames]);
   if (up_frames < 1500)
     env.error($sformatf("only %0d frames checked by the upset checker", up_frames));
   $display("run_pending: %0d storm flips, %0d frames checked, %0d suspect, %0d wrong and suspect",
            rp_storm_flips, up_frames, up_flagged, up_wrong_flagged);
-  indices = {CntSuspectFrames, CntFramingErrors};
-  check_counters_with(indices, CntSuspectFrames,
-                      int'(env.suspect_frames_seen) - env.chain.counts[CntSuspectFrames]);
   pass_or_fail(2000, 2);
 endtask

@@ -378,12 +378,12 @@ task automatic test_store_write_upset();
 
   if (sw_ctrl_flips != tmr)
     env.error($sformatf("TMR_CORRECTED is %0d after %0d control copy flips", tmr, sw_ctrl_flips));
+  indices = {CntSuspectFrames, CntFramingErrors};
+  check_counters_with(indices, CntSuspectFrames,
+                      int'(env.suspect_frames_seen) - env.chain.counts[CntSuspectFrames]);
   if (up_frames < 2000)
     env.error($sformatf("only %0d frames checked by the upset checker", up_frames));
   $display("store_write_upset: %0d faults, %0d frames checked, %0d suspect, %0d wrong and suspect",
            sw_faults, up_frames, up_flagged, up_wrong_flagged);
-  indices = {CntSuspectFrames, CntFramingErrors};
-  check_counters_with(indices, CntSuspectFrames,
-                      int'(env.suspect_frames_seen) - env.chain.counts[CntSuspectFrames]);
   pass_or_fail(3000, 0);
 endtask
