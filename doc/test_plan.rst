@@ -374,6 +374,12 @@ Resets and upsets
        traffic, frames exact at 32 cycles
      - ``top-phase_upset``
      - none
+   * - One copy of a trigger frame word upset, every bit of every copy, in each cycle of
+       the frame including the one that moves the word into the output register:
+       outvoted, every frame equal to the model with a good CRC-8, without suspect and at
+       32 cycles, each flip counted once in TMR_CORRECTED
+     - ``top-framer_word_upset``
+     - ``framer_word_flip.link_offset.offset[0..3]``
    * - Command resets leave frames, buffer, readout and registers alone
      - ``top-counter_reset``, ``top-fast_commands``
      - ``crossing_reset.arrival.mid_frame``

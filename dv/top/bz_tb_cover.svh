@@ -73,6 +73,7 @@ class bz_cover;
   bit glitches;
   int skew_ns;
   int unsigned rewrite_phase;
+  int unsigned flip_offset;
 
   // last byte of the slot being received, with the code it was sent for
   bit slot_has_byte;
@@ -272,6 +273,10 @@ class bz_cover;
     rewrite: coverpoint rewrite_phase {bins phase[] = {[0 : 3]};}
   endgroup
 
+  covergroup framer_word_flip;
+    link_offset: coverpoint flip_offset {bins offset[] = {[0 : 3]};}
+  endgroup
+
   function new();
     fast_command_code = new();
     fast_command_corrected = new();
@@ -290,6 +295,7 @@ class bz_cover;
     i2c_transfer = new();
     scrub_broken_word = new();
     scrub_stale_word = new();
+    framer_word_flip = new();
   endfunction
 
   // fast commands
@@ -519,6 +525,12 @@ class bz_cover;
     rewrite_phase = phase;
     if (stale) scrub_stale_word.sample();
     else scrub_broken_word.sample();
+  endfunction
+
+  // flip of a framer frame-word copy, by cycle from the one in which its word is on the link
+  function void framer_flip(input int offset);
+    flip_offset = offset;
+    framer_word_flip.sample();
   endfunction
 endclass
 // verilator lint_on UNUSEDSIGNAL

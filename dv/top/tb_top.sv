@@ -207,6 +207,7 @@ module tb_top;
   `include "tests/test_store_write_upset.svh"
   `include "tests/test_bank_select_upset.svh"
   `include "tests/test_phase_upset.svh"
+  `include "tests/test_framer_word_upset.svh"
 
   initial begin
     vif.rst_n = 1'b1;
@@ -258,6 +259,7 @@ module tb_top;
       "store_write_upset": test_store_write_upset();
       "bank_select_upset": test_bank_select_upset();
       "phase_upset": test_phase_upset();
+      "framer_word_upset": test_framer_word_upset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (!verdict) $fatal(1, "test %s returned without a verdict", test_name);
