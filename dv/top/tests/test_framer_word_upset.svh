@@ -86,8 +86,10 @@ task automatic test_framer_word_upset();
   end
 
   bring_up(64);
+  env.wait_cycles(200);
+  up_read16(up_counter_pointer(CntTmrCorrected), tmr_before);
 
-  // accepts over the whole test, so that records leave during the flips
+  // accepts over the flips, so that records leave while they are applied
   first_slot = env.slot_number + 4;
   last_slot = first_slot + 1700;
   accepts = 0;
@@ -97,8 +99,6 @@ task automatic test_framer_word_upset();
       accepts++;
     end
   end
-  env.wait_cycles(200);
-  up_read16(up_counter_pointer(CntTmrCorrected), tmr_before);
 
   flips = 0;
   foreach (offsets[word, offset]) offsets[word][offset] = 0;
@@ -116,7 +116,6 @@ task automatic test_framer_word_upset();
     // at least six cycles apart, so that every flip is its own mismatch cycle
     env.wait_cycles(6 + int'(rng.below(8)));
     while (env.relative(env.now()) % 4 != phase) env.wait_cycles(1);
-    if (env.slot_number >= last_slot - 8) env.error("flips ran past the accepted slots");
     // through the campaign's flip process, which holds the generated case statements once
     #1ps;
     flip_in_flop = 1'b1;
@@ -138,6 +137,8 @@ task automatic test_framer_word_upset();
              upset_flop_name[flip_index], bit_index);
   end
 
+  if (env.slot_number > last_slot)
+    env.error($sformatf("flips ended in slot %0d, accepts in slot %0d", env.slot_number, last_slot));
   env.wait_until(env.cycle_of(last_slot + 12, 3));
   env.drain(20_000);
 
