@@ -27,8 +27,6 @@ Targets and sign-off
        repair buffers), 107 in the scorer, 53 in the convolution filter and 125 in
        the dense latent. The worst hold slack at the fast corner, +0.19 to +0.20 ns,
        is positive but at or below the flow's 0.2 ns repair margin in every block.
-       The flow does not run its power-grid check, which was run by hand on the
-       latency buffer's floorplan (every macro strap joined).
    * - Gate-level test without delays and on the trigger link only
      - ``make gate`` simulates the netlist of ``make synth`` in Icarus from X without
        the cell delays (``-gno-specify``), so it shows function and a known state
@@ -36,7 +34,7 @@ Targets and sign-off
        rather than loaded over I2C, only the four shifts and CTRL are written and
        STATUS is read over I2C, and the readout link, fast commands and upsets are
        not exercised at gate level. The frame test passed on the full netlist with
-       200 of 200 frames in 1,303 s of Icarus (7,634 cycles, 2.1 GB).
+       200 of 200 frames in 3,587 s of Icarus (7,634 cycles, 2.1 GB).
 
 Design weaknesses
 -----------------
@@ -92,6 +90,12 @@ Design weaknesses
        but maps working banks to parameter addresses by the bank names of the design
        document and finds the golden copy as ``u_store.u_golden.mem``. A renamed bank
        or golden array stops the campaign with an error.
+   * - Scrub budget assertion after the store split
+     - The store port's ``a_scrub_budget`` checks each scrub and write-back grant
+       against the sweep's scrub flag instead of recounting the spent budget. A fault
+       in how ``bz_store_sweep`` forms that flag escapes this assertion. The spent
+       budget itself is bounded by ``a_budget_bound`` and by the scrub-round proof
+       (``make formal-scrub``). No planted fault of that flag was run.
    * - Design assertions under upsets
      - The campaign lets the design's assertions fail without stopping and lists
        them, because they presume no upset. ``a_write_clean`` of ``bz_param_bank``

@@ -74,7 +74,7 @@ with `read_slang`, SymbiYosys, ccache, Python 3 with NumPy, onnx and onnxruntime
 | `make top-build`, `make top-<name>` | the top-level testbench and one of its tests; the build first lists every flop and memory of the elaborated design as upset targets |
 | `make top-campaign` | random single upsets of flops and SRAM bits under full traffic, every frame and record against the model |
 | `make campaign-long` | the same on seeds 101 to 104 with 1,500 upsets each, outside `make ci` |
-| `make seeds SEEDS="2 3 4"` | every top-level test on more seeds, outside `make ci` |
+| `make seeds SEEDS="2 3 4 5 6"` | every top-level test on more seeds, outside `make ci` |
 | `make accuracy` | latents of the RTL against the floating-point network |
 | `make top-full_load` | all 2,373 parameter words loaded and read back over I2C at 1 Mbit/s |
 | `make mutant-<id>`, `make mutants` | one-line RTL faults against the tests that should catch them (`dv/mutants`) |
@@ -92,9 +92,14 @@ SG13G2 at 64 MHz at the slow and fast corners, from `syn/pnr/config.mk` and one
 constraint file, `syn/pnr/bz_block.sdc`. It needs `FLOW_HOME` and `PDK_ROOT`, runs
 outside `make ci` and works in `$(BUILD)/pnr/<block>`. `scripts/pnr_report.py` prints
 one line per block and fails when a figure is missing, when setup or hold slack is
-negative at either corner, when a slew or capacitance limit is exceeded, or when a DRC
-violation or an unrouted net remains. Drivers over the platform's fanout limit of 8
-are counted and do not fail a block.
+negative at either corner, when a slew or capacitance limit is exceeded, when a DRC
+violation or an unrouted net remains, or when the power-grid check is missing or finds
+a fault. That check runs after the final report of every block
+(`syn/pnr/power_grid.tcl`): every supply pin of every standard cell and macro must be
+on VDD or VSS, and the flow's `check_power_grid` must find every instance of both nets
+joined to the grid. Drivers over the platform's fanout limit of 8 are counted and do
+not fail a block. The latency buffer's floorplan checks its pin regions against the
+block's ports and stops when a port bit has no region or a named bit is not a port.
 Capture, convolution and dense layer are far past 40,000 cells, so one slice of each
 is laid out. An input driven by a register of the neighbouring unit is budgeted 20 %
 of the period outside the block, an output caught by a register of the neighbour
@@ -108,6 +113,16 @@ also 20 %, and a port with logic on both sides half the period.
 | `bz_conv_filter` | one of the eight filters | 27,688 |
 | `bz_dense_latent` | one of the 16 latents | 33,980 |
 
+## Release
+
+This is release 1.0. Every figure of the table below was measured on its RTL: `make ci`
+from a clean clone with an empty HOME, `make synth` with the triplication check,
+`make gate` with and without `GATE_ARGS=+RESET_ONLY`, `make campaign-long`,
+`make seeds SEEDS="2 3 4 5 6"` and `make pnr` for every block. The layouts ran before
+the last changes to the weight store and the framer, which are in none of the five
+blocks. The only other source change since then, an addition to `bz_pkg` that no block
+reads, leaves each block's flattened Yosys netlist identical to that of this release.
+
 ## Measured results
 
 | Figure | Result | Target | Measured by |
@@ -115,25 +130,26 @@ also 20 %, and a port with logic on both sides half the period.
 | latency, word 3 to trigger word 0 | 32 cycles on every frame of every top-level test | 32 cycles, every frame | `make top-latency`, `make top-sustained` |
 | throughput | one frame per slot over 5,000 slots, none lost | one frame per slot | `make top-sustained` |
 | scrub round, word 0 to word 0 | at most 2,560 cycles, proved for every input sequence | at most 2,560 cycles | `make formal-scrub`, `make unit-store` |
-| random single upsets, CI seed | 800 upsets over 63,554 flop bits in 7,002 registers and 275,200 SRAM bits: no unflagged frame or record in 46,709 frames and 9,354 records, 32 cycles on every frame, all 210 upset parameter words repaired, the slowest in 2,366 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
-| random single upsets, four seeds | 6,000 upsets on seeds 101 to 104 over 63,554 flop bits in 7,002 registers and 275,200 SRAM bits: no unflagged frame or record in 344,922 frames and 69,004 records, 32 cycles on every frame, all 1,681 upset parameter words repaired, the slowest in 2,381 cycles | as above | `make campaign-long` |
+| random single upsets, CI seed | 800 upsets (396 in flops, 404 in SRAM) over 63,803 flop bits in 7,006 registers and 275,200 SRAM bits: no unflagged frame or record in 46,582 frames and 9,318 records, no trigger frame failing CRC-8, 32 cycles on every frame, all 240 upset parameter words repaired, the slowest in 2,371 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
+| random single upsets, four seeds | 6,000 upsets on seeds 101 to 104 (2,993 in flops, 3,007 in SRAM) over 63,803 flop bits in 7,006 registers and 275,200 SRAM bits: no unflagged frame or record in 346,149 frames and 69,292 records, no trigger frame failing CRC-8, 32 cycles on every frame, all 1,635 upset parameter words repaired, the slowest in 2,380 cycles | as above | `make campaign-long` |
+| directed upsets of the trigger frame words | all 384 bits of the three copies of the four frame-word registers flipped one at a time, each word in every cycle of its frame: every one of 9,947 frames equal to the model with a good CRC-8 and no suspect bit, TMR_CORRECTED one higher per flip | every upset outvoted, no frame changed | `make top-framer_word_upset` |
 | directed upsets of the weight store's write register, the bank select copies and the encoder's phase copy | 24 flips in the write register on four used words: a control copy is outvoted and counted once in TMR_CORRECTED, a data or parity flip is written as held and its word flagged at use and repaired in 13 to 16 cycles. 44 flips of bank select copies and 99 of the phase copy are all counted in TMR_CORRECTED with every frame equal to the model | every upset outvoted, or flagged and repaired | `make top-store_write_upset`, `make top-bank_select_upset`, `make top-phase_upset` |
 | latents within 1 LSB of the float network | 100.00% of 160,000 latents (10,000 frames), every RTL latent equal to the NumPy integer encoder | at least 99% | `make accuracy` |
-| line and branch coverage of the RTL | 98.3% of Verilator's points (569 of 579) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
-| cover points of the test plan | 172 of 172 hit, none of the 199 points named in `doc/test_plan.rst` missing from the data | every point hit | `make ci` (coverage-report) |
+| line and branch coverage of the RTL | 98.5% of Verilator's points (590 of 599) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
+| cover points of the test plan | 176 of 176 hit, none of the 203 points named in `doc/test_plan.rst` missing from the data | every point hit | `make ci` (coverage-report) |
 | mutants killed | 29 of 30 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; M03, M21, M25 and M29 left the table | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
 | top-level tests on more seeds | seeds 2, 3 and 4: every one of the 27 top-level tests passes on each seed (seeds 2 and 3 ran the three newest upset tests in their own runs, `make seed-2-phase_upset` and so on). Seeds 5 and 6 were not run on this RTL | every test passes | `make seeds SEEDS="2 3 4"` |
-| triplicated bits kept as three flops | all 2,962 bits of 344 registers (25 bits constant in all copies) | every bit | `make synth` |
-| synthesized size | 601,846 cells of which 19 are SRAM macros, 9.01 mm2 of standard cells; dense layer 335,004, convolution 133,835, capture 47,007, readout 30,660, weight store 23,480, scorer 15,695 | | `make synth` |
+| triplicated bits kept as three flops | all 3,089 bits of 348 registers (25 bits constant in all copies) | every bit | `make synth` |
+| synthesized size | 604,239 cells of which 19 are SRAM macros, 9.03 mm2 of standard cells; dense layer 334,925, convolution 133,786, capture 47,007, readout 30,660, weight store 25,219, scorer 15,695, framer 3,580 | | `make synth` |
 | setup slack at 64 MHz, slow corner, before placement | +5.50 ns after design-rule repair, without wires or clock tree (golden SRAM output to the store's read register); hold -0.55 ns before the clock tree | no negative slack | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
 | control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
-| trigger frames of the gate-level netlist from X | 200 of 200 frames equal to NumPy in all 128 bits, word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 7,634 cycles in 1,303 s of Icarus with 2.1 GB | every frame equal, 32 cycles on every frame | `make gate` |
-| layout of the capture lane at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, setup +0.95 ns slow and +5.16 ns fast, hold +0.41 and +0.19 ns, 3,299 cells; one driver over the fanout limit of 8 | every net routed, no DRC, no negative slack | `make pnr PNR_BLOCK=bz_capture_lane` |
-| layout of the latency buffer at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, setup +4.24 ns slow and +6.62 ns fast, hold +0.66 and +0.19 ns, 7,476 cells of which 2,858 tie the macros' test and mask pins, 1.77 x 1.63 mm die; three drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
-| layout of the scorer at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, setup +1.64 ns slow and +3.45 ns fast, hold +0.48 and +0.20 ns, 20,851 cells; 107 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_scorer` |
-| layout of the convolution filter at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, setup +4.05 ns slow and +6.28 ns fast, hold +0.48 and +0.20 ns, 22,321 cells; 53 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_conv_filter` |
-| layout of the dense latent at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, setup +1.00 ns slow and +3.20 ns fast, hold +0.49 and +0.20 ns, 28,446 cells; 125 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dense_latent` |
+| trigger frames of the gate-level netlist from X | 200 of 200 frames equal to NumPy in all 128 bits, word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 7,634 cycles in 3,587 s of Icarus with 2.1 GB on a machine loaded with layout and test runs | every frame equal, 32 cycles on every frame | `make gate` |
+| layout of the capture lane at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, every supply pin and instance joined to the VDD and VSS grids, setup +0.95 ns slow and +5.16 ns fast, hold +0.41 and +0.19 ns, 3,299 cells; one driver over the fanout limit of 8 | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_capture_lane` |
+| layout of the latency buffer at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, every supply pin and instance joined to the VDD and VSS grids, setup +4.24 ns slow and +6.62 ns fast, hold +0.66 and +0.19 ns, 7,476 cells of which 2,858 tie the macros' test and mask pins, 1.77 x 1.63 mm die; three drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
+| layout of the scorer at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, every supply pin and instance joined to the VDD and VSS grids, setup +1.64 ns slow and +3.45 ns fast, hold +0.48 and +0.20 ns, 20,851 cells; 107 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_scorer` |
+| layout of the convolution filter at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, every supply pin and instance joined to the VDD and VSS grids, setup +4.05 ns slow and +6.28 ns fast, hold +0.48 and +0.20 ns, 22,321 cells; 53 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_conv_filter` |
+| layout of the dense latent at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, every supply pin and instance joined to the VDD and VSS grids, setup +1.00 ns slow and +3.20 ns fast, hold +0.49 and +0.20 ns, 28,446 cells; 125 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dense_latent` |
 
 The proofs of `make formal` are complete (k-induction or PDR), not bounded: one
 upset copy never changes a voted output, the accept path neither loses nor
