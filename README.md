@@ -138,7 +138,7 @@ reads, leaves each block's flattened Yosys netlist identical to that of this rel
 | line and branch coverage of the RTL | 98.5% of Verilator's points (590 of 599) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
 | cover points of the test plan | 176 of 176 hit, none of the 203 points named in `doc/test_plan.rst` missing from the data | every point hit | `make ci` (coverage-report) |
 | mutants killed | 29 of 30 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; M03, M21, M25 and M29 left the table | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| top-level tests on more seeds | seeds 2, 3 and 4: every one of the 27 top-level tests passes on each seed (seeds 2 and 3 ran the three newest upset tests in their own runs, `make seed-2-phase_upset` and so on). Seeds 5 and 6 were not run on this RTL | every test passes | `make seeds SEEDS="2 3 4"` |
+| top-level tests on more seeds | seeds 2, 3, 4, 5 and 6: every one of the 28 top-level tests passes on each seed | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
 | triplicated bits kept as three flops | all 3,089 bits of 348 registers (25 bits constant in all copies) | every bit | `make synth` |
 | synthesized size | 604,239 cells of which 19 are SRAM macros, 9.03 mm2 of standard cells; dense layer 334,925, convolution 133,786, capture 47,007, readout 30,660, weight store 25,219, scorer 15,695, framer 3,580 | | `make synth` |
 | setup slack at 64 MHz, slow corner, before placement | +5.50 ns after design-rule repair, without wires or clock tree (golden SRAM output to the store's read register); hold -0.55 ns before the clock tree | no negative slack | `make synth` |
