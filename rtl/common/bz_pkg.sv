@@ -38,6 +38,23 @@ package bz_pkg;
   localparam int unsigned ScoreWidth = 24;
   localparam int unsigned NumThresholds = 2;
 
+  // decoder formats
+  localparam int unsigned DecRowOutputs = ConvRowOutputs;
+  localparam int unsigned DecHiddenWidth = ActWidth;
+  localparam int unsigned DecDenseAccWidth = 18;
+  localparam int unsigned DecConvAccWidth = 22;
+  localparam int unsigned DecRowsPerStep = KernelSize;
+  localparam int unsigned ErrWidth = 22;
+  localparam int unsigned RthrWidth = ScoreWidth;
+
+  // how each anomaly bit is formed
+  typedef enum logic [1:0] {
+    ModeDistance = 2'd0,
+    ModeReconstruction = 2'd1,
+    ModeEither = 2'd2,
+    ModeBoth = 2'd3
+  } anomaly_mode_e;
+
   // fast commands
   localparam int unsigned FcWidth = 8;
   typedef enum logic [3:0] {
@@ -125,66 +142,104 @@ package bz_pkg;
   localparam int unsigned ScrubBudget = GoldenWords - ParamWords;
   localparam int unsigned ScrubReserve = 16;
 
-  // width of the working copy of each parameter word
-  function automatic int unsigned param_width(input logic [ParamAddrWidth-1:0] addr);
-    int unsigned word;
-    word = 32'(addr);
-    if (word < ParamGainBase) return PedestalWidth;
-    if (word < ParamZsThresholdBase) return GainWidth;
-    if (word < ParamScaleAddr) return ZsThresholdWidth;
-    if (word < ParamConvWeightBase) return ScaleWidth;
-    if (word < ParamConvBiasBase) return WeightWidth;
-    if (word < ParamDenseWeightBase) return BiasWidth;
-    if (word < ParamDenseBiasBase) return WeightWidth;
-    if (word < ParamMeanBase) return BiasWidth;
-    if (word < ParamInvVarBase) return MeanWidth;
-    if (word < ParamScoreThrBase) return InvVarWidth;
-    if (word < ParamWords) return ((word - ParamScoreThrBase) % 2 == 0) ? 16 : 8;
-    return 0;
-  endfunction
-
-  // Address map of a weight store as regions: every word from a region's base up to the
-  // next region's base has the region's width. A store takes its map as a parameter.
+  // Address map of a store as regions: every word from a region's base up to the next
+  // region's base, or to the last word, has the region's working width. The map is the
+  // one table of word widths, read by the store for its broadcast parity and by every
+  // parameter bank for its parity check.
   localparam int unsigned MapWidthBits = 5;
+  localparam int unsigned MapRegionsMax = 16;
+  localparam int unsigned MapCountWidth = $clog2(MapRegionsMax + 1);
 
   typedef struct packed {
     logic [ParamAddrWidth-1:0] base;
     logic [MapWidthBits-1:0]   width;
   } map_region_t;
 
-  localparam int unsigned EncoderMapRegions = 14;
+  typedef struct packed {
+    logic [ParamAddrWidth:0] words;
+    logic [MapCountWidth-1:0] regions;
+    map_region_t [MapRegionsMax-1:0] region;
+  } param_map_t;
 
-  typedef map_region_t [EncoderMapRegions-1:0] encoder_map_t;
+  // working width of a word, zero outside the map
+  function automatic int unsigned map_width(input param_map_t map,
+                                            input logic [ParamAddrWidth-1:0] addr);
+    int unsigned width;
+    width = 0;
+    for (int r = 0; r < MapRegionsMax; r++) begin
+      if (r < 32'(map.regions) && 32'(addr) >= 32'(map.region[r].base)) begin
+        width = 32'(map.region[r].width);
+      end
+    end
+    return (32'(addr) < 32'(map.words)) ? width : 0;
+  endfunction
 
-  function automatic encoder_map_t encoder_map();
-    encoder_map_t map;
-    map[0] = '{base: ParamAddrWidth'(ParamPedestalBase), width: MapWidthBits'(PedestalWidth)};
-    map[1] = '{base: ParamAddrWidth'(ParamGainBase), width: MapWidthBits'(GainWidth)};
-    map[2] = '{base: ParamAddrWidth'(ParamZsThresholdBase), width: MapWidthBits'(ZsThresholdWidth)};
-    map[3] = '{base: ParamAddrWidth'(ParamScaleAddr), width: MapWidthBits'(ScaleWidth)};
-    map[4] = '{base: ParamAddrWidth'(ParamConvWeightBase), width: MapWidthBits'(WeightWidth)};
-    map[5] = '{base: ParamAddrWidth'(ParamConvBiasBase), width: MapWidthBits'(BiasWidth)};
-    map[6] = '{base: ParamAddrWidth'(ParamDenseWeightBase), width: MapWidthBits'(WeightWidth)};
-    map[7] = '{base: ParamAddrWidth'(ParamDenseBiasBase), width: MapWidthBits'(BiasWidth)};
-    map[8] = '{base: ParamAddrWidth'(ParamMeanBase), width: MapWidthBits'(MeanWidth)};
-    map[9] = '{base: ParamAddrWidth'(ParamInvVarBase), width: MapWidthBits'(InvVarWidth)};
-    // each 24-bit score threshold takes a 16-bit and an 8-bit word
-    for (int k = 0; k < 4; k++) begin
-      map[10+k] = '{base: ParamAddrWidth'(ParamScoreThrBase + k),
-                    width: MapWidthBits'((k % 2 == 0) ? 16 : 8)};
+  // broadcast parity over the word at its own width and its address
+  function automatic logic map_parity(input param_map_t map,
+                                      input logic [ParamAddrWidth-1:0] addr,
+                                      input logic [ParamDataWidth-1:0] data);
+    logic [ParamDataWidth-1:0] mask;
+    mask = ParamDataWidth'((32'd1 << map_width(map, addr)) - 32'd1);
+    return ^addr ^ ^(data & mask);
+  endfunction
+
+  function automatic param_map_t encoder_map();
+    param_map_t map;
+    map = '0;
+    map.words = (ParamAddrWidth + 1)'(ParamWords);
+    map.regions = MapCountWidth'(14);
+    map.region[0] = '{base: ParamAddrWidth'(ParamPedestalBase), width: MapWidthBits'(PedestalWidth)};
+    map.region[1] = '{base: ParamAddrWidth'(ParamGainBase), width: MapWidthBits'(GainWidth)};
+    map.region[2] = '{base: ParamAddrWidth'(ParamZsThresholdBase),
+                      width: MapWidthBits'(ZsThresholdWidth)};
+    map.region[3] = '{base: ParamAddrWidth'(ParamScaleAddr), width: MapWidthBits'(ScaleWidth)};
+    map.region[4] = '{base: ParamAddrWidth'(ParamConvWeightBase), width: MapWidthBits'(WeightWidth)};
+    map.region[5] = '{base: ParamAddrWidth'(ParamConvBiasBase), width: MapWidthBits'(BiasWidth)};
+    map.region[6] = '{base: ParamAddrWidth'(ParamDenseWeightBase), width: MapWidthBits'(WeightWidth)};
+    map.region[7] = '{base: ParamAddrWidth'(ParamDenseBiasBase), width: MapWidthBits'(BiasWidth)};
+    map.region[8] = '{base: ParamAddrWidth'(ParamMeanBase), width: MapWidthBits'(MeanWidth)};
+    map.region[9] = '{base: ParamAddrWidth'(ParamInvVarBase), width: MapWidthBits'(InvVarWidth)};
+    // each 24-bit threshold takes a 16-bit and an 8-bit word
+    for (int k = 0; k < 2 * NumThresholds; k++) begin
+      map.region[10+k] = '{base: ParamAddrWidth'(ParamScoreThrBase + k),
+                           width: MapWidthBits'((k % 2 == 0) ? 16 : 8)};
     end
     return map;
   endfunction
 
-  localparam encoder_map_t EncoderMap = encoder_map();
+  localparam param_map_t EncoderMap = encoder_map();
 
-  // broadcast parity over the word at its own width and its address
-  function automatic logic param_parity(input logic [ParamAddrWidth-1:0] addr,
-                                        input logic [ParamDataWidth-1:0] data);
-    logic [ParamDataWidth-1:0] mask;
-    mask = ParamDataWidth'((32'd1 << param_width(addr)) - 32'd1);
-    return ^addr ^ ^(data & mask);
+  // decoder parameters, addressed within the decoder's own store
+  localparam int unsigned DecWeightBase = 0;
+  localparam int unsigned DecBiasBase = 2048;
+  localparam int unsigned DecConvWeightBase = 2176;
+  localparam int unsigned DecConvBiasAddr = 2248;
+  localparam int unsigned DecRthrBase = 2249;
+  localparam int unsigned DecParamWords = 2253;
+  localparam int unsigned DecScrubBudget = GoldenWords - DecParamWords;
+
+  function automatic param_map_t decoder_map();
+    param_map_t map;
+    map = '0;
+    map.words = (ParamAddrWidth + 1)'(DecParamWords);
+    map.regions = MapCountWidth'(7);
+    map.region[0] = '{base: ParamAddrWidth'(DecWeightBase), width: MapWidthBits'(WeightWidth)};
+    map.region[1] = '{base: ParamAddrWidth'(DecBiasBase), width: MapWidthBits'(BiasWidth)};
+    map.region[2] = '{base: ParamAddrWidth'(DecConvWeightBase), width: MapWidthBits'(WeightWidth)};
+    // the transposed-convolution bias and the low word of RTHR[0] are both 16 bits
+    map.region[3] = '{base: ParamAddrWidth'(DecConvBiasAddr), width: MapWidthBits'(BiasWidth)};
+    map.region[4] = '{base: ParamAddrWidth'(DecRthrBase + 1), width: MapWidthBits'(8)};
+    map.region[5] = '{base: ParamAddrWidth'(DecRthrBase + 2), width: MapWidthBits'(16)};
+    map.region[6] = '{base: ParamAddrWidth'(DecRthrBase + 3), width: MapWidthBits'(8)};
+    return map;
   endfunction
+
+  localparam param_map_t DecoderMap = decoder_map();
+
+  // software parameter space: bit 12 of PARAM_ADDR selects the decoder's store
+  localparam int unsigned ParamSpaceWidth = ParamAddrWidth + 1;
+  localparam int unsigned ParamStoreBit = ParamAddrWidth;
+  localparam int unsigned DecParamSpaceBase = 1 << ParamAddrWidth;
 
   // lowest set bit of a request vector, zero when none is set, as a tree of 2:1 selects
   // of depth log2(width); narrower vectors are zero-extended and the unused nodes fold away
@@ -244,13 +299,15 @@ package bz_pkg;
   localparam int unsigned RegDataWidth = 8;
   localparam logic [3:0] I2cAddrBase = 4'b1001;
   localparam logic [7:0] IdValue = 8'hB2;
-  localparam logic [7:0] VersionValue = 8'h01;
+  localparam logic [7:0] VersionValue = 8'h02;
   localparam logic [7:0] RegId = 8'h00;
   localparam logic [7:0] RegVersion = 8'h01;
   localparam logic [7:0] RegCtrl = 8'h02;
   localparam logic [7:0] RegStatus = 8'h03;
   localparam logic [7:0] RegSticky0 = 8'h04;
   localparam logic [7:0] RegSticky1 = 8'h05;
+  localparam logic [7:0] RegAnomalyMode = 8'h06;
+  localparam logic [7:0] RegSticky2 = 8'h07;
   localparam logic [7:0] RegLatency = 8'h08;
   localparam logic [7:0] RegActShift = 8'h09;
   localparam logic [7:0] RegConvShift = 8'h0A;
@@ -259,6 +316,8 @@ package bz_pkg;
   localparam logic [7:0] RegAlignLen = 8'h0D;
   localparam logic [7:0] RegPrbsLen = 8'h0E;
   localparam logic [7:0] RegPeriodLen = 8'h10;
+  localparam logic [7:0] RegDecDenseShift = 8'h12;
+  localparam logic [7:0] RegDecConvShift = 8'h13;
   localparam logic [7:0] RegParamAddr = 8'h14;
   localparam logic [7:0] RegParamData = 8'h16;
   localparam logic [7:0] RegParamStatus = 8'h18;
@@ -266,6 +325,7 @@ package bz_pkg;
   localparam logic [7:0] RegSnapCrossing = 8'h1C;
   localparam logic [7:0] RegSnapPeriod = 8'h1E;
   localparam logic [7:0] RegCounterBase = 8'h20;
+  localparam logic [7:0] RegDecBadAddr = 8'h50;
 
   // register reset values
   localparam logic [7:0] LatencyReset = 8'd64;
@@ -276,6 +336,8 @@ package bz_pkg;
   localparam logic [7:0] AlignLenReset = 8'd4;
   localparam logic [15:0] PrbsLenReset = 16'd16;
   localparam logic [11:0] PeriodLenReset = 12'hFFF;
+  localparam logic [4:0] DecDenseShiftReset = 5'd6;
+  localparam logic [4:0] DecConvShiftReset = 5'd8;
 
   // event counters, in register order
   typedef enum int unsigned {
@@ -297,13 +359,19 @@ package bz_pkg;
     CntLostRecords = 15,
     CntLinkResets = 16,
     CntTrainingFrames = 17,
-    CntAccepts = 18
+    CntAccepts = 18,
+    CntDecGoldenCorrected = 19,
+    CntDecGoldenUncorrectable = 20,
+    CntDecParityHits = 21
   } counter_e;
-  localparam int unsigned NumCounters = 19;
+  localparam int unsigned NumCounters = 22;
   localparam int unsigned CounterWidth = 16;
 
   // one bit per counted source, ORed across units; latency_refused only sets its flag
   typedef struct packed {
+    logic dec_parity_hit;
+    logic dec_golden_uncorrectable;
+    logic dec_golden_corrected;
     logic latency_refused;
     logic accept;
     logic training_frame;
@@ -341,9 +409,12 @@ package bz_pkg;
     StickyRefused = 10,
     StickyLatencyRefused = 11,
     StickyDrop = 12,
-    StickyLost = 13
+    StickyLost = 13,
+    StickyDecGoldenCorrected = 14,
+    StickyDecGoldenUncorrectable = 15,
+    StickyDecParity = 16
   } sticky_e;
-  localparam int unsigned NumSticky = 14;
+  localparam int unsigned NumSticky = 17;
 
   // the one configuration struct, driven by the register file
   typedef struct packed {
@@ -356,7 +427,35 @@ package bz_pkg;
     logic [7:0] align_len;
     logic [15:0] prbs_len;
     logic [CrossingWidth-1:0] period_len;
+    logic [NumThresholds-1:0][1:0] anomaly_mode;
+    logic [ShiftWidth-1:0] dec_dense_shift;
+    logic [ShiftWidth-1:0] dec_conv_shift;
   } bz_cfg_t;
+
+  // the decoder runs when any anomaly bit uses the reconstruction error
+  function automatic logic decoder_enabled(input bz_cfg_t cfg);
+    logic enabled;
+    enabled = 1'b0;
+    for (int t = 0; t < NumThresholds; t++) begin
+      enabled |= anomaly_mode_e'(cfg.anomaly_mode[t]) != ModeDistance;
+    end
+    return enabled;
+  endfunction
+
+  function automatic logic [NumThresholds-1:0] anomaly_bits(
+      input logic [NumThresholds-1:0][1:0] mode, input logic [NumThresholds-1:0] distance,
+      input logic [NumThresholds-1:0] reconstruction);
+    logic [NumThresholds-1:0] bits;
+    for (int t = 0; t < NumThresholds; t++) begin
+      case (anomaly_mode_e'(mode[t]))
+        ModeDistance: bits[t] = distance[t];
+        ModeReconstruction: bits[t] = reconstruction[t];
+        ModeEither: bits[t] = distance[t] || reconstruction[t];
+        default: bits[t] = distance[t] && reconstruction[t];
+      endcase
+    end
+    return bits;
+  endfunction
 
   // slot grid from the timing unit
   typedef struct packed {
@@ -418,6 +517,7 @@ package bz_pkg;
 
   typedef struct packed {
     logic idle;
+    logic swept;
     logic bad_valid;
     logic [ParamAddrWidth-1:0] bad_addr;
   } bz_ws_status_t;
@@ -467,5 +567,39 @@ package bz_pkg;
     logic [EsumWidth-1:0] esum;
     logic suspect;
   } bz_trig_req_t;
+
+  // encoder to decoder: latents in cycle 13, activations of word q in cycle c_q + 5
+  typedef struct packed {
+    logic valid;
+    logic [NumLatents-1:0][LatentWidth-1:0] latents;
+  } bz_dec_latents_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [PhaseWidth-1:0] quarter;
+    logic [LanesPerWord-1:0][ActWidth-1:0] act;
+  } bz_dec_act_t;
+
+  // decoder to encoder in cycle 28: err > RTHR[t] and the decoder's suspect verdict
+  typedef struct packed {
+    logic valid;
+    logic [NumThresholds-1:0] recon;
+    logic suspect;
+  } bz_dec_rsp_t;
+
+  // Rebuilt rows inside the decoder, named for the testbench. Row i of h' holds output
+  // 4f + j at index 4f + j. Step i of the grid holds rows 2i-1, 2i and 2i+1 at index 0, 1
+  // and 2, of which row -1 (step 0) and row 2i+1 before step 3 are not complete.
+  typedef struct packed {
+    logic valid;
+    logic [PhaseWidth-1:0] row;
+    logic [DecRowOutputs-1:0][DecHiddenWidth-1:0] values;
+  } bz_dec_hidden_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [PhaseWidth-1:0] step;
+    logic [DecRowsPerStep-1:0][GridSize-1:0][ActWidth-1:0] rows;
+  } bz_dec_grid_t;
 
 endpackage

@@ -3,7 +3,8 @@ module bz_param_bank
 #(
     parameter int unsigned BaseAddr = 0,
     parameter int unsigned Count = 1,
-    parameter int unsigned Width = ParamDataWidth
+    parameter int unsigned Width = ParamDataWidth,
+    parameter param_map_t Map = EncoderMap
 ) (
     input  logic                                clk_i,
     input  logic         [      2:0]            rst_ni,
@@ -59,7 +60,7 @@ module bz_param_bank
 
   for (genvar i = 0; i < Count; i++) begin : g_word
     localparam logic [ParamAddrWidth-1:0] Addr = ParamAddrWidth'(BaseAddr + i);
-    localparam int unsigned UsedWidth = param_width(Addr);
+    localparam int unsigned UsedWidth = map_width(Map, Addr);
 
     // Parity covers only the word's own width, so a bank wider than its words
     // keeps the upper bits unchecked.
@@ -99,7 +100,7 @@ module bz_param_bank
 
   assign write_addr = ParamAddrWidth'(BaseAddr) + ParamAddrWidth'(select_q.offset);
   assign write_good = select_q.hit
-      && (write_parity_q == param_parity(write_addr, write_word));
+      && (write_parity_q == map_parity(Map, write_addr, write_word));
 
   // the copy takes every broadcast write to the bank one cycle later, and no other
   a_copy_follows :

@@ -50,7 +50,10 @@ module bz_regfile
       esum_shift: EsumShiftReset,
       align_len: AlignLenReset,
       prbs_len: PrbsLenReset,
-      period_len: PeriodLenReset
+      period_len: PeriodLenReset,
+      anomaly_mode: '0,
+      dec_dense_shift: DecDenseShiftReset,
+      dec_conv_shift: DecConvShiftReset
   };
 
   // parameter address and readback register

@@ -8,11 +8,9 @@ module bz_weight_store
     parameter type param_wr_t = bz_param_wr_t,
     parameter int unsigned QueueDepth = 8,
     // address map
-    parameter int unsigned Words = ParamWords,
+    parameter param_map_t Map = EncoderMap,
     parameter int unsigned DataWidth = ParamDataWidth,
-    parameter int unsigned Budget = ScrubBudget,
-    parameter int unsigned MapRegions = EncoderMapRegions,
-    parameter map_region_t [MapRegions-1:0] Map = EncoderMap
+    parameter int unsigned Budget = ScrubBudget
 ) (
     input  logic             clk_i,
     input  logic       [2:0] rst_ni,
@@ -29,6 +27,7 @@ module bz_weight_store
 );
 
   localparam int unsigned AddrWidth = ParamAddrWidth;
+  localparam int unsigned Words = 32'(Map.words);
   localparam int unsigned CodeWidth = DataWidth + secded_check_bits(DataWidth);
   // one golden word per cycle of the scrub round
   localparam int unsigned GoldenDepth = Words + Budget;
@@ -77,24 +76,21 @@ module bz_weight_store
   endfunction
 
   // map regions start at word 0 and rise, each within the word count and the word width
-  for (genvar r = 0; r < MapRegions; r++) begin : g_map_check
-    if ((r == 0) ? (Map[r].base != '0) : (Map[r].base <= Map[r-1].base)) begin : g_order
-      $error("map region %0d is out of order", r);
-    end
-    if (32'(Map[r].base) >= Words || 32'(Map[r].width) > DataWidth) begin : g_range
-      $error("map region %0d lies outside the words", r);
+  for (genvar r = 0; r < MapRegionsMax; r++) begin : g_map_check
+    if (r < Map.regions) begin : g_used
+      if ((r == 0) ? (Map.region[r].base != '0) : (Map.region[r].base <= Map.region[r-1].base))
+      begin : g_order
+        $error("map region %0d is out of order", r);
+      end
+      if (32'(Map.region[r].base) >= Words || 32'(Map.region[r].width) > DataWidth) begin : g_range
+        $error("map region %0d lies outside the words", r);
+      end
     end
   end
 
   // broadcast parity over the word at its width in the map and over its address
   function automatic logic word_parity(input addr_t addr, input data_t data);
-    int unsigned width;
-    width = 0;
-    for (int r = 0; r < MapRegions; r++) begin
-      if (32'(addr) >= 32'(Map[r].base)) width = 32'(Map[r].width);
-    end
-    if (!in_range(addr)) width = 0;
-    return ^addr ^ ^(data & DataWidth'((32'd1 << width) - 32'd1));
+    return ^addr ^ ^(data & DataWidth'((32'd1 << map_width(Map, addr)) - 32'd1));
   endfunction
 
   // the voted reset also clears the port request on the clock, on purpose
