@@ -4,7 +4,9 @@ Brienz-AE interface specification
 Brienz-AE takes one 64-channel calorimeter frame every four cycles, calibrates it,
 encodes it to 16 six-bit latents with a convolution and a dense layer, scores the
 latents against a programmed mean and sends the result on the trigger link exactly
-32 cycles after the frame's last input word. Every frame is also stored in a
+32 cycles after the frame's last input word. A decoder can rebuild the activation
+grid from the latents, and the reconstruction error can set the anomaly bits in place
+of the distance score or together with it. Every frame is also stored in a
 256-slot latency buffer, and frames named by an accept command are read out on the
 readout link. Parameters are loaded over I2C into a golden SRAM and copied by a
 scrubber into parity-protected flops beside the arithmetic.
@@ -98,6 +100,26 @@ alignment delay, after the scorer                                       12
 framer: assembly and CRC-8, output register                             2
 total                                                                   32
 ======================================================================  ======
+
+The decoder runs beside the scorer and the alignment delay and adds no cycle. Its
+stages, with row i of the decoder's dense layer taken in cycle 14+i, are:
+
+======================================================================  ==========
+Decoder stage                                                           Cycles
+======================================================================  ==========
+latents registered at the decoder input                                 13
+dense layer, row i: products, two adder-tree stages with bias, ReLU     14+i to
+and requantization                                                      17+i
+transposed convolution, the output rows completed by row i: products,   18+i to
+sums with the carried partial sums and bias, ReLU and requantization    20+i
+error: differences and squares of the completed rows, row sums,         21 to 26
+accumulation over the slot
+comparison with RTHR[0] and RTHR[1]                                     27
+anomaly bits formed from both scores                                    28 and 29
+======================================================================  ==========
+
+The framer takes the anomaly bits in cycle 30 as before, so the latency is the same
+in every ANOMALY_MODE.
 
 ``trig_valid_o`` rises in cycle 32 of slot 0 and stays high until the next hard
 reset. ``trig_first_o`` is high with word 0 of every frame.
@@ -229,8 +251,61 @@ Scorer
 score = sum over k of IV[k] * (latent[k] - MEAN[k])^2,
 
 with signed 6-bit means and unsigned 8-bit inverse variances. The score is at most
-16 x 255 x 63^2 = 16,193,520 and is exact in 24 bits. Anomaly bit t (t = 0, 1) is
-set when score > THR[t], with THR[t] a 24-bit unsigned threshold.
+16 x 255 x 63^2 = 16,193,520 and is exact in 24 bits. The distance bit t (t = 0, 1)
+is set when score > THR[t], with THR[t] a 24-bit unsigned threshold.
+
+Decoder
+~~~~~~~
+
+The decoder rebuilds the 8x8 activation grid from the slot's 16 latents z, the
+signed 6-bit values that the trigger frame carries. Its dense layer gives the
+128 values h'[n], n = 16f + 4i + j (filter f, row i, column j as in the
+convolution's output):
+
+s = EB[n] + sum over k of EW[n][k] * z[k],
+
+h'[n] = min(round_shift(max(s, 0), DEC_DENSE_SHIFT), 255),
+
+with signed 8-bit weights and signed 16-bit biases in units of one product. The sum
+fits in 18 bits signed.
+
+The transposed convolution mirrors the encoder's convolution, with the same index
+relation and zero padding. For every grid row r and column c (0 to 7),
+
+y = TB + sum of TW[f][u][v] * h'[16f + 4i + j] over all f, i, j, u, v with
+2i - 1 + u = r and 2j - 1 + v = c,
+
+x'[r][c] = min(round_shift(max(y, 0), DEC_CONV_SHIFT), 255),
+
+with u, v = 0 to 2, signed 8-bit weights TW and one signed 16-bit bias TB. The sum
+fits in 22 bits signed.
+
+The reconstruction error compares the rebuilt grid with the slot's own activations
+a[c], the 8-bit values of step 4 of `Capture`_ for channel c = 8r + c':
+
+err = sum over the 64 channels of (a[c] - x'[c div 8][c mod 8])^2.
+
+It is at most 64 x 255^2 = 4,161,600 and is exact in 22 bits. The reconstruction bit
+t is set when err > RTHR[t], with RTHR[t] a 24-bit unsigned threshold.
+
+Anomaly bits
+~~~~~~~~~~~~
+
+Each anomaly bit t is formed from the distance bit and the reconstruction bit t by
+its 2-bit field of ANOMALY_MODE.
+
+=====  ==============  =================================================
+Mode   Name            Anomaly bit t
+=====  ==============  =================================================
+0      distance        distance bit (the reset value)
+1      reconstruction  reconstruction bit
+2      either          distance bit OR reconstruction bit
+3      both            distance bit AND reconstruction bit
+=====  ==============  =================================================
+
+The decoder is enabled when either field of ANOMALY_MODE is not 0. With both fields
+at 0 the anomaly bits are those of the distance score alone, and the decoder's words,
+store and counters play no part, as described in `Decoder enable`_.
 
 Accumulators are wide enough never to wrap, so saturation happens only where stated
 above.
@@ -241,9 +316,13 @@ Parameters
 Address map
 ~~~~~~~~~~~
 
-The model is 2,373 parameter words of 16 bits. Each word is used at the width in
-the table, taken from its low bits. The upper bits are stored and read back but not
-used. Signed values are two's complement.
+The model is 2,373 encoder words and 2,253 decoder words of 16 bits in one parameter
+space, addressed by the 13-bit PARAM_ADDR. Bit 12 selects the store: encoder words
+are at 0 to 2,372 and decoder words at 4,096 to 6,348. Each word is used at the width
+in the tables, taken from its low bits. The upper bits are stored and read back but
+not used. Signed values are two's complement.
+
+Encoder words:
 
 ===========  =====  ==========================  =========  ======
 Address      Count  Contents                    Width      Signed
@@ -262,9 +341,24 @@ Address      Count  Contents                    Width      Signed
 2371, 2372   2      THR[1] bits 15:0, 23:16     16, 8      no
 ===========  =====  ==========================  =========  ======
 
+Decoder words:
+
+===========  =====  ============================  =========  ======
+Address      Count  Contents                      Width      Signed
+===========  =====  ============================  =========  ======
+4096-6143    2048   EW[n][k] at 4096+16n+k        8          yes
+6144-6271    128    EB[n] at 6144+n               16         yes
+6272-6343    72     TW[f][u][v] at 6272+9f+3u+v   8          yes
+6344         1      TB                            16         yes
+6345, 6346   2      RTHR[0] bits 15:0, 23:16      16, 8      no
+6347, 6348   2      RTHR[1] bits 15:0, 23:16      16, 8      no
+===========  =====  ============================  =========  ======
+
 Golden copy and working copy
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+Each store (encoder and decoder) behaves as described in this section on its own
+words, and the two run side by side without sharing a cycle, a counter or a log.
 Every word is held twice. The golden copy sits in SRAM under SECDED (16 data bits,
 6 check bits) and keeps its contents through a hard reset. The working copy is in
 flops beside the arithmetic, at the word's own width, with one parity bit over the
@@ -282,7 +376,29 @@ sweep. A word found with a single-bit golden error is corrected on its way to th
 working copy, and in the run state it is also written back to the SRAM. A word
 found uncorrectable is not written to the working copy. It is counted in
 GOLDEN_UNCORRECTABLE and its address is logged in BAD_ADDR, and parity reports for
-it are ignored until it is loaded again.
+it are ignored until it is loaded again. The decoder's store counts in
+DEC_GOLDEN_CORRECTED and DEC_GOLDEN_UNCORRECTABLE and logs in DEC_BAD_ADDR, and the
+decoder's parity hits count in DEC_PARITY_HITS. GOLDEN_CORRECTED,
+GOLDEN_UNCORRECTABLE, PARITY_HITS and BAD_ADDR see the encoder's words only.
+
+Decoder enable
+~~~~~~~~~~~~~~
+
+While the decoder is disabled (ANOMALY_MODE 0) its store does not sweep, makes no
+write-back and counts nothing, DEC_BAD_ADDR is left as it is, the decoder reports no
+parity hit and sets no suspect bit, and its result is not used. Loads and readbacks
+of decoder words work as in the enabled state, but a load does not refresh the
+working copy. The golden SRAM keeps random contents from power-up until it is
+loaded, and none of them shows in any counter or flag while the decoder is disabled.
+
+ANOMALY_MODE changes only in the configuration state. When the decoder becomes
+enabled, its store's sweep starts at decoder word 4,096 and runs as in the
+encoder's store. STATUS bit 7 (DEC_SWEPT) rises once that sweep has read every
+decoder word and written its working copy, and it falls when the decoder is
+disabled. While the decoder is enabled, the run state is entered only with DEC_SWEPT
+set, so a run request made earlier stays pending until then. This takes at most
+2,560 cycles from the write of ANOMALY_MODE, plus the cycles of any loads in
+between. Disabling and enabling the decoder again starts a new round.
 
 Loads and readback
 ~~~~~~~~~~~~~~~~~~
@@ -290,9 +406,12 @@ Loads and readback
 Software loads a word by writing PARAM_ADDR and then both bytes of PARAM_DATA, low
 byte first. Writing the high byte commits the word to the golden copy at
 PARAM_ADDR and increments PARAM_ADDR. The scrubber then refreshes the working copy
-of that word ahead of the sweep. Loads are accepted only in the configuration state
-and only for addresses 0 to 2,372. Any other load is refused: the golden copy and
+of that word ahead of the sweep (for a decoder word only while the decoder is
+enabled). Loads are accepted only in the configuration state and only for addresses
+0 to 2,372 and 4,096 to 6,348. Any other load is refused: the golden copy and
 PARAM_ADDR are left unchanged, REFUSED_WRITES counts it and the REFUSED flag is set.
+PARAM_ADDR increments from 2,372 to 2,373 and from 6,348 to 6,349 like any other
+address, and wraps from 8,191 to 0.
 
 Reading a word back uses the same registers. Completing a write of PARAM_ADDR starts
 a readback of that address into the readback register. Reading the low byte of
@@ -300,8 +419,8 @@ PARAM_DATA latches the readback register into the read snapshot, increments
 PARAM_ADDR and starts the readback of the new address. Reading the high byte returns
 the snapshot's high byte. The readback returns the corrected golden word, and
 PARAM_STATUS describes the readback register, so after a low-byte read of
-PARAM_DATA it describes the readback of the next address. A readback of an address above
-2,372 returns 0. A readback completes within 64 cycles, well inside one I2C byte.
+PARAM_DATA it describes the readback of the next address. A readback of an address
+outside 0 to 2,372 and 4,096 to 6,348 returns 0. A readback completes within 64 cycles, well inside one I2C byte.
 Readback is allowed in both states.
 
 After the high byte of PARAM_DATA, whether written or read, the register pointer
@@ -322,7 +441,7 @@ Bits     Data frame                        Control frame
 =======  ================================  =======================================
 127:126  2'b10                             2'b01
 125:118  crossing tag                      crossing tag
-117:116  anomaly bits, bit 116 is THR[0]   frame type: 0 idle, 1 alignment, 2 PRBS
+117:116  anomaly bits, bit 116 is bit 0    frame type: 0 idle, 1 alignment, 2 PRBS
 115:20   latent k at bits 20+6k+5:20+6k    payload
 19:10    energy sum                        0
 9        suspect                           0
@@ -464,7 +583,8 @@ RUN request, and STATUS bit 1 shows the state.
 Register map
 ~~~~~~~~~~~~
 
-Settings (LATENCY to PERIOD_LEN) can be written only in the configuration state. A
+Settings (ANOMALY_MODE, LATENCY to PERIOD_LEN, DEC_DENSE_SHIFT and DEC_CONV_SHIFT)
+can be written only in the configuration state. A
 write in the run state is refused, counted in REFUSED_WRITES and sets the REFUSED
 flag. A LATENCY write outside 32 to 250 is refused in every state, counted in
 REFUSED_WRITES, and sets both REFUSED and LATENCY_REFUSED.
@@ -473,7 +593,7 @@ REFUSED_WRITES, and sets both REFUSED and LATENCY_REFUSED.
 Address  Name            Access  Reset    Contents
 =======  ==============  ======  =======  ==============================================
 0x00     ID              RO      0xB2     block identifier
-0x01     VERSION         RO      0x01     register map version
+0x01     VERSION         RO      0x02     register map version
 0x02     CTRL            RW      0x00     bit 0 RUN (request the run state when 1,
                                           return to configuration when 0); bit 1
                                           CLEAR, write 1 to clear all event counters,
@@ -482,9 +602,14 @@ Address  Name            Access  Reset    Contents
                                           request pending, bit 3 throttle, bit 4
                                           trigger training, bit 5 weight store busy
                                           (a load, readback or priority scrub waiting
-                                          or in flight)
+                                          or in flight in either store), bit 6
+                                          decoder enabled, bit 7 DEC_SWEPT (see
+                                          `Decoder enable`_)
 0x04     STICKY0         W1C     0x00     sticky flags 7:0
-0x05     STICKY1         W1C     0x00     sticky flags 13:8
+0x05     STICKY1         W1C     0x00     sticky flags 15:8
+0x06     ANOMALY_MODE    RW      0x00     bits 1:0 mode of anomaly bit 0, bits 3:2
+                                          mode of anomaly bit 1
+0x07     STICKY2         W1C     0x00     sticky flag 16 in bit 0
 0x08     LATENCY         RW      64       accept latency L in slots
 0x09     ACT_SHIFT       RW      8        bits 4:0
 0x0A     CONV_SHIFT      RW      8        bits 4:0
@@ -493,7 +618,10 @@ Address  Name            Access  Reset    Contents
 0x0D     ALIGN_LEN       RW      4        alignment frames per training
 0x0E     PRBS_LEN        RW      16       16 bits, PRBS frames per training
 0x10     PERIOD_LEN      RW      0xFFF    12 bits, last crossing number of a period
-0x14     PARAM_ADDR      RW      0        12 bits, parameter address
+0x12     DEC_DENSE_SHIFT RW      6        bits 4:0
+0x13     DEC_CONV_SHIFT  RW      8        bits 4:0
+0x14     PARAM_ADDR      RW      0        13 bits, parameter address, bit 12
+                                          selects the decoder's store
 0x16     PARAM_DATA      RW      0        16 bits, load on write, readback on read
 0x18     PARAM_STATUS    RO      0x00     bit 0 last readback uncorrectable, bit 1
                                           readback register valid
@@ -501,8 +629,11 @@ Address  Name            Access  Reset    Contents
                                           address, bit 15 valid
 0x1C     SNAP_CROSSING   RO      0        12 bits, crossing number at the snapshot
 0x1E     SNAP_PERIOD     RO      0        16 bits, period number at the snapshot
-0x20     counters        RO      0        19 counters of 16 bits, counter i at
+0x20     counters        RO      0        22 counters of 16 bits, counter i at
                                           0x20+2i
+0x50     DEC_BAD_ADDR    RO      0        bits 12:0 last uncorrectable golden
+                                          decoder address (4,096 to 6,348), bit 15
+                                          valid
 =======  ==============  ======  =======  ==============================================
 
 Fields not listed read as 0. Writes of read-only registers are ignored and not
@@ -512,8 +643,8 @@ States
 ~~~~~~
 
 The block is in the configuration state after a hard reset. Writing CTRL with RUN
-set requests the run state, which is entered once the weight store has no load or
-priority scrub waiting. STATUS shows the request pending until then. Writing CTRL
+set requests the run state, which is entered once neither weight store has a load or
+priority scrub waiting and, while the decoder is enabled, DEC_SWEPT is set. STATUS shows the request pending until then. Writing CTRL
 with RUN clear returns to the configuration state at once and cancels a pending
 request.
 
@@ -537,6 +668,12 @@ used for the slot fails parity, when a capture register holding the slot fails
 parity, or when the block is in the configuration state in any cycle from the
 slot's phase 0 to cycle 8.
 
+While the decoder is enabled, the suspect bit is also set when a decoder word used
+for the slot fails parity (EW, EB, TW, TB or RTHR), when a decoder datapath register
+holding the slot's data fails parity, including the registers that carry its
+activations to the error stage, or when a decoder local select copy is in error. While
+it is disabled, nothing in the decoder sets the suspect bit.
+
 Event counters
 ~~~~~~~~~~~~~~
 
@@ -552,8 +689,9 @@ Index  Counter                 Counts
 2      GOLDEN_UNCORRECTABLE    golden reads with an uncorrectable error
 3      BUFFER_CORRECTED        data records with a corrected data or metadata codeword
 4      BUFFER_UNCORRECTABLE    data records with an uncorrectable data or metadata word
-5      PARITY_HITS             cycles with a parity hit in a working word, a datapath
-                               register or a local select copy
+5      PARITY_HITS             cycles with a parity hit in an encoder working word, a
+                               datapath register outside the decoder, a local select
+                               copy outside the decoder, or the encoder's store
 6      SUSPECT_FRAMES          data frames sent with suspect set
 7      FC_CORRECTED            fast-command bytes with a corrected single error
 8      FC_UNCORRECTABLE        fast-command bytes with a double error
@@ -567,7 +705,16 @@ Index  Counter                 Counts
 16     LINK_RESETS             link-reset commands acted on
 17     TRAINING_FRAMES         trigger frames replaced by training frames
 18     ACCEPTS                 accepts acted on
+19     DEC_GOLDEN_CORRECTED    decoder golden reads with a single-bit error
+20     DEC_GOLDEN_UNCORRECT..  decoder golden reads with an uncorrectable error
+                               (DEC_GOLDEN_UNCORRECTABLE)
+21     DEC_PARITY_HITS         cycles with a parity hit in a decoder working word, a
+                               decoder datapath register, a decoder local select copy
+                               or the decoder's store
 =====  ======================  ===========================================================
+
+Counters 19 to 21 count only while the decoder is enabled. TMR_CORRECTED counts
+mismatches of the decoder's triplicated registers in every state.
 
 Sticky flags
 ~~~~~~~~~~~~
@@ -593,6 +740,9 @@ Bit  Flag                     Set by
 11   LATENCY_REFUSED          a LATENCY write outside 32 to 250
 12   DROP                     DROPPED_ACCEPTS events
 13   LOST                     LOST_RECORDS events
+14   DEC_GOLDEN_CORRECTED     DEC_GOLDEN_CORRECTED events
+15   DEC_GOLDEN_UNCORRECT.    DEC_GOLDEN_UNCORRECTABLE events
+16   DEC_PARITY               DEC_PARITY_HITS events
 ===  =======================  ==========================================
 
 Errors
@@ -629,6 +779,14 @@ refused load or setting               no change, REFUSED_WRITES, REFUSED
 LATENCY outside 32 to 250             no change, REFUSED_WRITES, REFUSED, LATENCY_REFUSED
 full derandomizer                     accept dropped, empty record, DROPPED_ACCEPTS, DROP
 drop count beyond 65,535              no record, LOST_RECORDS, LOST
+decoder word, datapath register or    decoder enabled: slot suspect, word scrubbed first
+select parity hit                     in the decoder's store, DEC_PARITY_HITS, DEC_PARITY;
+                                      decoder disabled: nothing
+decoder golden single error           decoder enabled: as for the encoder's store, with
+                                      DEC_GOLDEN_CORRECTED; disabled: not read
+decoder golden double error           decoder enabled: working word left as it is,
+                                      DEC_BAD_ADDR, DEC_GOLDEN_UNCORRECTABLE; disabled:
+                                      not read
 ====================================  =====================================================
 
 Where requests meet
@@ -663,6 +821,10 @@ counter event and CTRL.CLEAR                     the clear wins
 sticky set and write-1-to-clear                  the set wins
 run request and a load in the same transfer      the load is taken first, in the configuration
                                                  state
+events of both stores in one cycle               each store counts and logs its own, so
+                                                 nothing is merged
+ANOMALY_MODE write and a run request             the request waits for DEC_SWEPT while the
+                                                 decoder is enabled
 ===============================================  =============================================
 
 Resets
@@ -673,8 +835,11 @@ Hard reset
 
 ``rst_ni`` low resets all control state asynchronously, except the logic that
 drives the golden SRAM, which first deselects the SRAM on a clock edge so that a
-reset can never corrupt a golden word. Datapath registers, the latency buffer and
-the derandomizer data are not reset. The golden copy keeps its contents.
+reset can never corrupt a golden word. The datapath pipeline registers of the
+encoder, the decoder and the serializer, the working parameter words, the latency
+buffer and the derandomizer data are not reset. The trigger frame-word registers
+are triplicated with the control state and are reset with it. The golden copies keep
+their contents.
 
 While ``rst_ni`` is low and until the block leaves reset, ``trig_valid_o``,
 ``ro_valid_o``, ``cal_pulse_o`` and ``sda_oe_o`` are low and no input is taken.
