@@ -358,3 +358,29 @@ the word's parity bit). The reset synchronizer copies are
 ``u_rst_sync.g_sync[k].stage_q`` and ``u_rst_sync_store.g_sync[k].stage_q``. The
 one-hot row select of filter group f in latent k is
 ``u_encoder.u_dense.g_latent[k].u_latent.g_filter[f].select_q``.
+
+The decoder ``u_decoder`` and its store ``u_dec_store`` have these access points. The
+decoder store's golden word a (decoder word 4,096 + a) is ``u_dec_store.u_golden.mem[a]``
+and its broadcast write is the net ``dec_param_wr`` in ``bz_top``. Decoder bank
+addresses are those of the decoder's store (0 to 2,252).
+
+==================================================  ==========================================
+Name                                                Contents
+==================================================  ==========================================
+``u_decoder.u_dense.g_group[f].u_group``            dense group f: ``u_weight_bank`` (256
+                                                    words EW[n][k], n = 16f to 16f+15, word
+                                                    16(n - 16f) + k) and ``u_bias_bank`` (16
+                                                    words EB[16f] to EB[16f+15])
+``u_decoder.u_tconv.g_filter[f].u_filter``          transposed-convolution filter f:
+                                                    ``u_weight_bank`` (TW[f][u][v] at word
+                                                    3u + v)
+``u_decoder.u_tconv.u_bias_bank``                   TB
+``u_decoder.u_error.g_threshold[t]``                ``u_low_bank`` and ``u_high_bank`` of
+                                                    RTHR[t]
+``u_decoder.hidden``                                ``bz_dec_hidden_t``, row i of h' valid in
+                                                    cycle 18+i
+``u_decoder.grid``                                  ``bz_dec_grid_t``, step i valid in cycle
+                                                    21+i
+``u_decoder.err_q``                                 the slot's err, in the cycle that
+                                                    ``u_decoder.rsp_o.valid`` is high (28)
+==================================================  ==========================================
