@@ -113,6 +113,11 @@ def problems(figures):
     for check in ("slew", "capacitance"):
         if figures[check]:
             found.append(f"{figures[check]:.0f} {check} violations")
+    return found + supply_problems(figures)
+
+
+def supply_problems(figures):
+    found = []
     for net in SUPPLIES:
         if figures[f"pg_pins {net}"]:
             found.append(f"{figures[f'pg_pins {net}']:.0f} supply pins off {net}")
@@ -129,8 +134,7 @@ def grid_state(figures):
     values = [figures[f"{check} {net}"] for net in SUPPLIES for check in ("pg_pins", "pg_grid")]
     if any(value is None for value in values):
         return "-"
-    good = all(figures[f"pg_pins {net}"] == 0 and figures[f"pg_grid {net}"] == 1 for net in SUPPLIES)
-    return "connected" if good else "FAULT"
+    return "FAULT" if supply_problems(figures) else "connected"
 
 
 def main():

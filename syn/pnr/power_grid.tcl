@@ -1,10 +1,4 @@
-# power-grid check of the final layout, sourced by corner_report.tcl
-# Two checks per supply net, both written to 6_block.rpt for scripts/pnr_report.py:
-# - "pg_pins <net> <n>": supply pins of standard cells and macros that are not on <net>
-#   (every CORE and BLOCK master, fill and taps included)
-# - "pg_grid <net> <0|1>": check_power_grid, the physical connection of every
-#   instance's supply pins to the grid and of the grid to the block's supply pins
-#   (unconnected instances are listed in reports/.../6_pg_<net>.rpt)
+# supply pins off their net and check_power_grid per net, for 6_block.rpt
 proc bz_power_grid_check { report } {
   set block [ord::get_db_block]
   foreach net_name {VDD VSS} type {POWER GROUND} {
