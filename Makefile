@@ -2,6 +2,8 @@ SHELL := /bin/bash
 BUILD ?= build
 SEED ?= 1
 JOBS ?= $(shell nproc)
+# the top-level build is the longest step of make ci, so it may take more cores
+TOP_JOBS ?= $(JOBS)
 VERILATOR ?= verilator
 TOP_FILES := rtl/bz_top.f
 
@@ -11,7 +13,7 @@ UNIT_CFLAGS ?= -O0
 # take longer at -O1 than the rest of the model, and runs once, so it is built without
 # optimization
 TOP_OPT ?= OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
-VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+VERILATOR_SIM := $(VERILATOR) --binary --timing --assert \
 	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 SIM_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED)
 
@@ -43,7 +45,7 @@ elab:
 # unit tests: dv/unit/<name>/files.f with top module tb_<name>
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR_SIM) -CFLAGS $(UNIT_CFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+	$(VERILATOR_SIM) -j $(JOBS) -CFLAGS $(UNIT_CFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
 		-Mdir $(BUILD)/unit/$* -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 	cd $(BUILD)/unit/$* && ./Vtb $(SIM_ARGS) > run.log 2>&1; \
@@ -60,7 +62,7 @@ top-build:
 	python3 scripts/upset_targets.py --flops $(UPSET_DIR)/flops.json --arrays $(UPSET_DIR)/arrays.json \
 		--list $(UPSET_DIR)/targets.txt --include $(UPSET_DIR)/bz_upset_targets.svh
 	@rm -f $(UPSET_DIR)/flops.json $(UPSET_DIR)/arrays.json
-	$(VERILATOR_SIM) -MAKEFLAGS "$(TOP_OPT)" -f dv/top/files.f +incdir+$(UPSET_DIR) --top-module tb_top \
+	$(VERILATOR_SIM) -j $(TOP_JOBS) -MAKEFLAGS "$(TOP_OPT)" -f dv/top/files.f +incdir+$(UPSET_DIR) --top-module tb_top \
 		-Mdir $(BUILD)/top -o Vtb > $(BUILD)/top/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/top/build.log; exit 1; }
 
@@ -164,7 +166,7 @@ gate:
 # the testbench of make gate on the rtl in verilator, two-state, to check the testbench itself
 gate-rtl:
 	@mkdir -p $(BUILD)/gate-rtl
-	$(VERILATOR_SIM) -MAKEFLAGS "$(TOP_OPT)" -DBZ_GATE_RTL -f $(TOP_FILES) dv/gate/tb_gate.sv \
+	$(VERILATOR_SIM) -j $(JOBS) -MAKEFLAGS "$(TOP_OPT)" -DBZ_GATE_RTL -f $(TOP_FILES) dv/gate/tb_gate.sv \
 		--top-module tb_gate -Mdir $(BUILD)/gate-rtl -o Vtb > $(BUILD)/gate-rtl/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/gate-rtl/build.log; exit 1; }
 	$(BUILD)/gate-rtl/Vtb $(SIM_ARGS) +CASES=dv/tests/cases $(GATE_ARGS) > $(BUILD)/gate-rtl/run.log 2>&1; \
@@ -239,7 +241,8 @@ empty :=
 space := $(empty) $(empty)
 after = $(subst $(space),$(comma),$(strip $(1)))
 COVERAGE_RUNS := $(if $(TOP_TESTS),top-build) $(TOP_TESTS:%=top-%) accuracy $(UNIT_TESTS:%=unit-%)
-CI_TARGETS := $(if $(TOP_TESTS),top-build) $(TOP_TESTS:%=top-%:top-build@1) accuracy:top-build@1 \
+CI_TOP_JOBS ?= 6
+CI_TARGETS := $(if $(TOP_TESTS),top-build@$(CI_TOP_JOBS)) $(TOP_TESTS:%=top-%:top-build@1) accuracy:top-build@1 \
 	$(FORMAL_PROOFS:%=formal-%) $(UNIT_TESTS:%=unit-%) $(MUTANT_RUNS) lint@1 elab@1 \
 	coverage-report:$(call after,$(COVERAGE_RUNS))@1 mutants-count:$(call after,$(MUTANT_IDS:%=mutant-%))@1
 
@@ -248,7 +251,7 @@ CI_TARGETS := $(if $(TOP_TESTS),top-build) $(TOP_TESTS:%=top-%:top-build@1) accu
 ci:
 	@rm -rf $(BUILD)/coverage $(BUILD)/mutants $(BUILD)/ccache
 	OBJCACHE=$(if $(shell command -v ccache),ccache) CCACHE_DIR=$(abspath $(BUILD))/ccache CCACHE_BASEDIR=$(CURDIR) \
-		MUTANT_BUILD_JOBS=1 BUILD=$(BUILD) SEED=$(SEED) COVERAGE=1 JOBS=$(JOBS) CORES=$(CORES) \
+		MUTANT_BUILD_JOBS=1 BUILD=$(BUILD) SEED=$(SEED) COVERAGE=1 JOBS=$(JOBS) TOP_JOBS=$(CI_TOP_JOBS) CORES=$(CORES) \
 		scripts/run_tests.sh $(CI_TARGETS)
 
 clean:

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Mutation testing on one-line RTL faults.
 #   scripts/mutants.sh draw COUNT SEED [KIND]   appends COUNT new rows to the table, half in control
-#                                              units, or all of one KIND (control or datapath)
+#                                              units, or all of one KIND (control or datapath);
+#                                              DRAW_CONTROL and DRAW_DATAPATH narrow the files
 #   scripts/mutants.sh run [ID ...]             applies each row to a copy of the tree and runs its test
 #   scripts/mutants.sh verdict RESULTS          closing check over the output of run
 #   scripts/mutants.sh count RESULTS            the same, leaving survivors to judge
@@ -39,6 +40,9 @@ test_of() {
     rtl/encoder/bz_conv*) echo unit-conv ;;
     rtl/encoder/bz_dense*|rtl/encoder/bz_scorer*) echo unit-dense ;;
     rtl/encoder/*) echo unit-encoder ;;
+    rtl/decoder/bz_dec_dense*) echo unit-dec_dense ;;
+    rtl/decoder/bz_dec_tconv*) echo unit-dec_tconv ;;
+    rtl/decoder/*) echo unit-decoder ;;
     rtl/store/*) echo unit-store ;;
     rtl/slowctrl/*) echo unit-slowctrl ;;
     rtl/buffer/*|rtl/readout/*) echo unit-readout ;;
@@ -82,8 +86,8 @@ last_number() {
 draw() {
   local count=$1 seed=$2 only=${3:-} half=$(( $1 / 2 ))
   local control datapath
-  control=$(ls rtl/timing/*.sv rtl/framer/*.sv rtl/store/*.sv rtl/buffer/*.sv rtl/readout/*.sv rtl/slowctrl/*.sv rtl/common/bz_tmr_reg.sv rtl/common/bz_secded_dec.sv)
-  datapath=$(ls rtl/encoder/*.sv)
+  control=$(ls ${DRAW_CONTROL:-rtl/timing/*.sv rtl/framer/*.sv rtl/store/*.sv rtl/buffer/*.sv rtl/readout/*.sv rtl/slowctrl/*.sv rtl/common/bz_tmr_reg.sv rtl/common/bz_secded_dec.sv})
+  datapath=$(ls ${DRAW_DATAPATH:-rtl/encoder/*.sv rtl/decoder/*.sv})
   mkdir -p "$(dirname "$table")"
   [ -f "$table" ] || printf 'id\tkind\tfile\tline\told\tnew\ttest\n' > "$table"
   for kind in control datapath; do
