@@ -35,7 +35,10 @@ hierarchy -check -top $top
 set units {
   bz_timing bz_encoder bz_capture bz_conv bz_dense bz_scorer bz_trig_framer
   bz_weight_store bz_latency_buffer bz_readout bz_i2c_target bz_regfile bz_seu_mgr
+  bz_decoder bz_dec_dense bz_dec_tconv bz_dec_error bz_dec_act_delay
 }
+# one weight store for the encoder's words and one for the decoder's
+set instances {bz_weight_store 2}
 foreach unit $units {
   if {$unit ne $top} {
     setattr -mod -set keep_hierarchy 1 "=${unit}\$*"
@@ -43,7 +46,8 @@ foreach unit $units {
 }
 if {$top eq "bz_top"} {
   foreach unit $units {
-    select -assert-mod-count 1 "=${unit}\$*"
+    set count [expr {[dict exists $instances $unit] ? [dict get $instances $unit] : 1}]
+    select -assert-mod-count $count "=${unit}\$*"
   }
 }
 
