@@ -161,3 +161,45 @@ Cases of the second review
      - L is compared with the accepting slot's own number since lock, saturated at
        256, and no data is returned only when L is greater.
      - ``unit-readout`` (L = 32 accept at slot 32 returns frame 0)
+Findings of the decoder review
+------------------------------
+
+The decoder plan was reviewed in the same way. The datapath widths, multiplier
+counts, slot schedule and the decoder store's budget of 307 interruption units were
+recomputed and held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - A block set up as in the first release loads only the encoder's words and runs
+       with ANOMALY_MODE at its reset value. The decoder's golden SRAM holds random
+       power-up data, so about 1,100 words a round decode as uncorrectable and most of
+       the rest as corrected. The shared counters saturate, the sticky flags stay set
+       and BAD_ADDR is overwritten every few cycles, so a real double error in an
+       encoder word is never seen.
+     - high
+     - The decoder is enabled only when ANOMALY_MODE uses the reconstruction score.
+       While disabled its store neither sweeps nor counts and its banks report
+       nothing. Enabling it starts the decoder store's sweep in the configuration
+       state, and the run state waits for a full round of it.
+     - ``top-dec_enable`` (encoder words only, random decoder golden copy, 20,000
+       run-state cycles, encoder counters and BAD_ADDR exact; the run request waits
+       for the decoder store's round), ``unit-store`` (enable and swept)
+   * - D2
+     - Both stores loaded and released from reset on the same edge, so both sweeps
+       read local word 100 in one cycle. Single-bit errors in both words give one
+       GOLDEN_CORRECTED count for two, and two uncorrectable words in one cycle leave
+       one address and a count of one.
+     - medium
+     - The decoder's store and banks have their own golden-corrected,
+       golden-uncorrectable and parity-hit counters, sticky flags and bad-address
+       register.
+     - ``top-dec_stores_same_cycle`` (corrections and uncorrectable words in both
+       stores in the same cycle, every counter and both logs against the model)
