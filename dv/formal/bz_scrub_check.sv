@@ -8,6 +8,7 @@ module bz_scrub_check
 ) (
     input logic                   clk_i,
     input logic                   rst_ni,
+    input logic                   enable_i,
     input logic                   grant_sweep_i,
     input logic [  AddrWidth-1:0] sweep_i,
     input logic [BudgetWidth-1:0] spent_i
@@ -37,11 +38,14 @@ module bz_scrub_check
 
   assign checking = rst_ni && reset_seen;
 
-  // cycles since the sweep last read word 0
+  // cycles since the sweep last read word 0, a round starts afresh once enabled
   assign wrap = grant_sweep_i && sweep_i == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      round_q   <= '0;
+      started_q <= 1'b0;
+    end else if (!enable_i) begin
       round_q   <= '0;
       started_q <= 1'b0;
     end else if (wrap) begin
@@ -80,6 +84,7 @@ bind bz_store_sweep bz_scrub_check #(
 ) u_scrub_check (
     .clk_i        (clk_i),
     .rst_ni       (rst_voted_ni),
+    .enable_i     (enable_i),
     .grant_sweep_i(grant_sweep_i),
     .sweep_i      (sweep_q),
     .spent_i      (spent_q)

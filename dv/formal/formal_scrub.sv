@@ -1,6 +1,8 @@
 module formal_scrub
   import bz_pkg::*;
-(
+#(
+    parameter bit Decoder = 1'b0
+) (
     input  logic          clk_i,
     input  bz_cfg_t       cfg_i,
     input  bz_ws_req_t    ws_req_i,
@@ -10,6 +12,9 @@ module formal_scrub
     output bz_param_wr_t  param_wr_o,
     output bz_events_t    events_o
 );
+
+  localparam param_map_t Map = Decoder ? DecoderMap : EncoderMap;
+  localparam int unsigned Budget = Decoder ? DecScrubBudget : ScrubBudget;
 
   // The initial value stands for power-up, the proof starts from it and resets once.
   /* verilator lint_off PROCASSINIT */
@@ -22,11 +27,16 @@ module formal_scrub
   always_ff @(posedge clk_i) started <= 1'b1;
   assign rst_ni = {3{started}};
 
-  // every request, parity report and setting is free in every cycle
-  bz_weight_store u_store (
+  // Every request, parity report and setting is free in every cycle. The store is
+  // enabled throughout, as the round bound holds only while it is.
+  bz_weight_store #(
+      .Map   (Map),
+      .Budget(Budget)
+  ) u_store (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .cfg_i      (cfg_i),
+      .enable_i   (1'b1),
       .ws_req_i   (ws_req_i),
       .ws_rsp_o   (ws_rsp_o),
       .status_o   (status_o),

@@ -1,4 +1,4 @@
-# scrub round bound at full size, unbounded by k-induction
+# scrub round bound of the encoder's store at full size, unbounded by k-induction
 # the golden SRAM macros are black boxes, so their read data is free
 [options]
 mode prove

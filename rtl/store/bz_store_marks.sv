@@ -7,6 +7,7 @@ module bz_store_marks
     input  logic                 clk_i,
     input  logic [          2:0] rst_ni,
     input  logic                 rst_voted_ni,
+    input  logic                 checking_i,
     input  logic                 set_valid_i,
     input  logic                 set_value_i,
     input  logic [AddrWidth-1:0] set_addr_i,
@@ -201,22 +202,9 @@ module bz_store_marks
   assign mismatch_o = set_mismatch || clear_mismatch;
 
 `ifndef SYNTHESIS
-  // The reset of the store asserts on a clock edge, so after power-up the first edges
-  // run on random state before any reset. Checking starts once a reset has been seen.
-  logic reset_seen;
-  logic checking;
-
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_voted_ni) reset_seen <= 1'b1;
-  end
-
-  assign checking = rst_voted_ni && reset_seen;
-
   // a mark copy that passed parity selects exactly the group of its address
   a_mark_group :
-  assert property (@(posedge clk_i) disable iff (!checking)
+  assert property (@(posedge clk_i) disable iff (!checking_i)
                    $countones(set_enable) <= 1 && $countones(clear_enable) <= 1);
 `endif
 

@@ -8,6 +8,8 @@ module bz_store_port
     input  logic                 clk_i,
     input  logic [          2:0] rst_ni,
     input  logic                 rst_voted_ni,
+    input  logic                 checking_i,
+    input  logic                 enable_i,
     input  logic                 run_i,
     input  logic                 load_req_i,
     input  logic                 readback_req_i,
@@ -20,6 +22,7 @@ module bz_store_port
     input  logic                 scrub_ok_i,
     output logic                 grant_scrub_o,
     output logic                 grant_sweep_o,
+    output logic                 grant_write_back_o,
     output logic                 ram_req_o,
     output logic                 ram_we_o,
     output logic [AddrWidth-1:0] ram_addr_o,
@@ -146,15 +149,16 @@ module bz_store_port
 
   assign port_load = port_ctrl_q.req && port_ctrl_q.kind == OpLoad;
 
-  // port arbitration
-  assign write_back_cancel = !run_i || load_covers(write_back_q.addr);
+  // port arbitration, only loads and readbacks while disabled
+  assign write_back_cancel = !run_i || !enable_i || load_covers(write_back_q.addr);
   assign grant_load = load_q.valid && slow_ok_i;
   assign grant_readback = !grant_load && readback_q.valid && slow_ok_i;
   assign grant_write_back = !grant_load && !grant_readback && write_back_q.valid &&
       !write_back_cancel && scrub_ok_i;
   assign grant_scrub = !grant_load && !grant_readback && !grant_write_back &&
-      scrub_valid_i && scrub_ok_i;
-  assign grant_sweep = !grant_load && !grant_readback && !grant_write_back && !grant_scrub;
+      scrub_valid_i && scrub_ok_i && enable_i;
+  assign grant_sweep = !grant_load && !grant_readback && !grant_write_back && !grant_scrub &&
+      enable_i;
 
   assign write_word = grant_load ? load_q.data : write_back_q.data;
 
@@ -184,7 +188,7 @@ module bz_store_port
       port_data_d.addr = sweep_addr_i;
     end
     port_ctrl_d.we  = grant_load || grant_write_back;
-    port_ctrl_d.req = rst_voted_ni;
+    port_ctrl_d.req = rst_voted_ni && (grant_load || grant_readback || enable_i);
   end
 
   // The port flops have no asynchronous reset. rst_ni falls just after an edge, so
@@ -219,8 +223,10 @@ module bz_store_port
   assign ram_addr_o = port_data_q.addr;
   assign ram_wdata_o = port_data_q.wdata;
 
-  // read stage
-  assign read_d.valid = port_ctrl_q.req && !port_ctrl_q.we;
+  // A scrub or sweep read is dropped at any stage that finds the store disabled, so
+  // none issued before a disable is decoded after it.
+  assign read_d.valid = port_ctrl_q.req && !port_ctrl_q.we &&
+      (enable_i || port_ctrl_q.kind == OpReadback);
   assign read_d.blocked = port_error;
   assign read_d.kind = port_ctrl_q.kind;
   assign read_d.addr = port_data_q.addr;
@@ -251,7 +257,7 @@ module bz_store_port
 
   // A read that started before a load of its word was written returns the old word.
   // It may still refresh the working copy, but it must neither write back nor mark.
-  assign decode_d.valid = read_q.valid;
+  assign decode_d.valid = read_q.valid && (enable_i || read_q.kind == OpReadback);
   assign decode_d.blocked = read_q.blocked;
   assign decode_d.stale = load_covers(read_q.addr);
   assign decode_d.kind = read_q.kind;
@@ -278,7 +284,7 @@ module bz_store_port
       .double_o(read_double)
   );
 
-  assign read_scrub = decode_q.valid && !decode_q.blocked && !read_code_error &&
+  assign read_scrub = decode_q.valid && !decode_q.blocked && !read_code_error && enable_i &&
       (decode_q.kind == OpSweep || decode_q.kind == OpScrub);
   assign read_stale = decode_q.stale || load_covers(decode_q.addr);
   assign read_good = read_scrub && !read_double;
@@ -357,6 +363,7 @@ module bz_store_port
   // outputs
   assign grant_scrub_o = grant_scrub;
   assign grant_sweep_o = grant_sweep;
+  assign grant_write_back_o = grant_write_back;
   assign read_readback_o = decode_q.valid && decode_q.kind == OpReadback;
   assign read_priority_o = decode_q.kind == OpScrub;
   assign read_blocked_o = decode_q.blocked;
@@ -373,56 +380,47 @@ module bz_store_port
   assign mismatch_o = |mismatch;
 
 `ifndef SYNTHESIS
-  // The reset of the store asserts on a clock edge, so after power-up the first edges
-  // run on random state before any reset. Checking starts once a reset has been seen.
-  logic reset_seen;
-  logic checking;
-
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_voted_ni) reset_seen <= 1'b1;
-  end
-
-  assign checking = rst_voted_ni && reset_seen;
-
   a_scrub_budget :
-  assert property (@(posedge clk_i) disable iff (!checking)
+  assert property (@(posedge clk_i) disable iff (!checking_i)
                    (grant_write_back || grant_scrub) |-> scrub_ok_i);
 
   a_one_operation :
-  assert property (@(posedge clk_i) disable iff (!checking) $onehot(
-      {grant_load, grant_readback, grant_write_back, grant_scrub, grant_sweep}
+  assert property (@(posedge clk_i) disable iff (!checking_i) $onehot(
+      {grant_load, grant_readback, grant_write_back, grant_scrub, grant_sweep, !port_ctrl_d.req}
   ));
 
+  a_disabled_port :
+  assert property (@(posedge clk_i) disable iff (!checking_i)
+                   !enable_i |-> !(grant_write_back || grant_scrub || grant_sweep));
+
   a_load_overrun :
-  assert property (@(posedge clk_i) disable iff (!checking) load_req_i |-> !load_q.valid || grant_load);
+  assert property (@(posedge clk_i) disable iff (!checking_i) load_req_i |-> !load_q.valid || grant_load);
 
   a_readback_overrun :
-  assert property (@(posedge clk_i) disable iff (!checking)
+  assert property (@(posedge clk_i) disable iff (!checking_i)
                    readback_req_i |-> !readback_q.valid || grant_readback);
 
   a_write_back_run :
-  assert property (@(posedge clk_i) disable iff (!checking) grant_write_back |-> run_i);
+  assert property (@(posedge clk_i) disable iff (!checking_i) grant_write_back |-> run_i);
 
   a_array_write :
-  assert property (@(posedge clk_i) disable iff (!checking)
+  assert property (@(posedge clk_i) disable iff (!checking_i)
                    (ram_req_o && port_ctrl_q.we) |->
                    (port_ctrl_q.kind == OpLoad || port_ctrl_q.kind == OpWriteBack));
 
   cov_golden_corrected :
-  cover property (@(posedge clk_i) disable iff (!checking) read_scrub && read_single);
+  cover property (@(posedge clk_i) disable iff (!checking_i) read_scrub && read_single);
 
   cov_golden_uncorrectable :
-  cover property (@(posedge clk_i) disable iff (!checking) read_scrub && read_double);
+  cover property (@(posedge clk_i) disable iff (!checking_i) read_scrub && read_double);
 
   cov_load_cancels_write_back :
-  cover property (@(posedge clk_i) disable iff (!checking)
+  cover property (@(posedge clk_i) disable iff (!checking_i)
                   run_i && ((write_back_q.valid && load_covers(write_back_q.addr)) ||
                             (read_good && read_single && read_stale)));
 
   cov_load_cancels_stale_read :
-  cover property (@(posedge clk_i) disable iff (!checking)
+  cover property (@(posedge clk_i) disable iff (!checking_i)
                   read_scrub && read_stale && (read_double || (read_single && run_i)));
 `endif
 

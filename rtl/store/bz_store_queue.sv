@@ -6,7 +6,8 @@ module bz_store_queue
 ) (
     input  logic                 clk_i,
     input  logic [          2:0] rst_ni,
-    input  logic                 rst_voted_ni,
+    input  logic                 checking_i,
+    input  logic                 enable_i,
     input  logic                 load_req_i,
     input  logic [AddrWidth-1:0] load_addr_i,
     input  logic                 hit_valid_i,
@@ -112,6 +113,7 @@ module bz_store_queue
     hit_index = first_index(hit_free);
   end
 
+  // the queue empties while disabled, so the store goes idle
   always_comb begin
     queue_d = queue_q;
     if (grant_scrub_i) queue_d[pick_index].valid = 1'b0;
@@ -125,6 +127,7 @@ module bz_store_queue
       queue_d[load_index].load  = 1'b1;
       queue_d[load_index].addr  = load_addr_i;
     end
+    if (!enable_i) queue_d = '0;
   end
 
   bz_tmr_reg #(
@@ -190,19 +193,6 @@ module bz_store_queue
   assign mismatch_o = queue_mismatch || lookup_mismatch || insert_mismatch;
 
 `ifndef SYNTHESIS
-  // The reset of the store asserts on a clock edge, so after power-up the first edges
-  // run on random state before any reset. Checking starts once a reset has been seen.
-  logic reset_seen;
-  logic checking;
-
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_voted_ni) reset_seen <= 1'b1;
-  end
-
-  assign checking = rst_voted_ni && reset_seen;
-
   logic queue_duplicate;
 
   always_comb begin
@@ -217,13 +207,13 @@ module bz_store_queue
   end
 
   a_queue_unique :
-  assert property (@(posedge clk_i) disable iff (!checking) !queue_duplicate);
+  assert property (@(posedge clk_i) disable iff (!checking_i) !queue_duplicate);
 
   a_load_queued :
-  assert property (@(posedge clk_i) disable iff (!checking) load_req_i |-> load_slot_found);
+  assert property (@(posedge clk_i) disable iff (!checking_i) load_req_i |-> load_slot_found);
 
   cov_queue_full :
-  cover property (@(posedge clk_i) disable iff (!checking) entry_valid == '1);
+  cover property (@(posedge clk_i) disable iff (!checking_i) entry_valid == '1);
 `endif
 
 endmodule

@@ -9,6 +9,8 @@ module bz_store_sweep
     input  logic                 clk_i,
     input  logic [          2:0] rst_ni,
     input  logic                 rst_voted_ni,
+    input  logic                 checking_i,
+    input  logic                 enable_i,
     input  logic                 grant_sweep_i,
     output logic [AddrWidth-1:0] sweep_o,
     output logic                 slow_ok_o,
@@ -35,11 +37,14 @@ module bz_store_sweep
   assign slow_ok_o  = 32'(spent_q) < SlowLimit;
   assign scrub_ok_o = 32'(spent_q) < ScrubLimit;
 
-  // sweep pointer and round budget
+  // sweep pointer and round budget, both held at zero while disabled
   always_comb begin
     sweep_d = sweep_q;
     spent_d = spent_q;
-    if (grant_sweep_i) begin
+    if (!enable_i) begin
+      sweep_d = '0;
+      spent_d = '0;
+    end else if (grant_sweep_i) begin
       sweep_d = (32'(sweep_q) >= LastAddr) ? '0 : sweep_q + 1'b1;
       if (sweep_q == '0) spent_d = '0;
     end else begin
@@ -75,25 +80,15 @@ module bz_store_sweep
   assign mismatch_o = sweep_mismatch || budget_mismatch;
 
 `ifndef SYNTHESIS
-  // The reset of the store asserts on a clock edge, so after power-up the first edges
-  // run on random state before any reset. Checking starts once a reset has been seen.
-  logic reset_seen;
-  logic checking;
-
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_voted_ni) reset_seen <= 1'b1;
-  end
-
-  assign checking = rst_voted_ni && reset_seen;
-
   logic [$clog2(RoundCycles+2)-1:0] round_cycles;
   logic round_started;
 
-  // cycles since the sweep last read word 0
+  // cycles since the sweep last read word 0, a round starts afresh once enabled
   always_ff @(posedge clk_i or negedge rst_voted_ni) begin
     if (!rst_voted_ni) begin
+      round_cycles  <= '0;
+      round_started <= 1'b0;
+    end else if (!enable_i) begin
       round_cycles  <= '0;
       round_started <= 1'b0;
     end else if (grant_sweep_i && sweep_q == '0) begin
@@ -105,11 +100,15 @@ module bz_store_sweep
   end
 
   a_round_bound :
-  assert property (@(posedge clk_i) disable iff (!checking)
+  assert property (@(posedge clk_i) disable iff (!checking_i)
                    round_started |-> 32'(round_cycles) < RoundCycles);
 
   a_budget_bound :
-  assert property (@(posedge clk_i) disable iff (!checking) 32'(spent_q) <= Budget);
+  assert property (@(posedge clk_i) disable iff (!checking_i) 32'(spent_q) <= Budget);
+
+  a_disabled_hold :
+  assert property (@(posedge clk_i) disable iff (!checking_i)
+                   !enable_i |=> sweep_q == '0 && spent_q == '0);
 `endif
 
 endmodule

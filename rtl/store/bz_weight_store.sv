@@ -10,7 +10,9 @@ module bz_weight_store
     // address map
     parameter param_map_t Map = EncoderMap,
     parameter int unsigned DataWidth = ParamDataWidth,
-    parameter int unsigned Budget = ScrubBudget
+    parameter int unsigned Budget = ScrubBudget,
+    // a store whose enable is tied high leaves reset enabled, so its sweep starts at once
+    parameter logic EnableReset = 1'b0
 ) (
     input  logic             clk_i,
     input  logic       [2:0] rst_ni,
@@ -18,6 +20,7 @@ module bz_weight_store
     /* verilator lint_off UNUSEDSIGNAL */
     input  bz_cfg_t          cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             enable_i,
     input  ws_req_t          ws_req_i,
     output ws_rsp_t          ws_rsp_o,
     output ws_status_t       status_o,
@@ -32,6 +35,7 @@ module bz_weight_store
   // one golden word per cycle of the scrub round
   localparam int unsigned GoldenDepth = Words + Budget;
   localparam int unsigned RamAddrWidth = $clog2(GoldenDepth);
+  localparam int unsigned LastAddr = Words - 1;
 
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [DataWidth-1:0] data_t;
@@ -42,11 +46,18 @@ module bz_weight_store
     addr_t addr;
   } addr_slot_t;
 
+  // the last flag sits above the fields whose bit positions the upset tests use
   typedef struct packed {
+    logic  last;
     logic  valid;
     logic  scrub;
     addr_t addr;
   } wr_ctrl_t;
+
+  typedef struct packed {
+    logic enabled;
+    logic swept;
+  } enable_state_t;
 
   typedef struct packed {
     data_t data;
@@ -68,6 +79,7 @@ module bz_weight_store
     TmrResponse,
     TmrWrite,
     TmrEvents,
+    TmrEnable,
     TmrCount
   } tmr_e;
 
@@ -98,6 +110,12 @@ module bz_weight_store
   logic rst_n;
   /* verilator lint_on SYNCASYNCNET */
   logic [TmrCount-1:0] mismatch;
+  logic checking;
+  localparam enable_state_t EnableStateReset = '{enabled: EnableReset, swept: 1'b0};
+
+  enable_state_t enable_d;
+  enable_state_t enable_q;
+  logic enabled;
 
   logic load_req;
   logic readback_req;
@@ -107,6 +125,7 @@ module bz_weight_store
   // port and golden array
   logic grant_scrub;
   logic grant_sweep;
+  logic grant_write_back;
   logic ram_req;
   logic ram_we;
   addr_t ram_addr;
@@ -156,48 +175,71 @@ module bz_weight_store
       .rst_no(rst_n)
   );
 
+  // Enable and swept flag. The enable is registered in its own triplicated copy, so that
+  // neither an upset nor the asynchronous reset of the configuration can start a
+  // write-back or a port operation in mid-cycle.
+  assign enable_d.enabled = enable_i;
+  assign enable_d.swept   = enable_i && enable_q.enabled && (enable_q.swept || write_ctrl_q.last);
+
+  bz_tmr_reg #(
+      .T(enable_state_t),
+      .ResetValue(EnableStateReset)
+  ) u_enable (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (enable_d),
+      .q_o       (enable_q),
+      .mismatch_o(mismatch[TmrEnable])
+  );
+
+  assign enabled = enable_q.enabled;
+
   // requests from slow control and parity reports
   assign load_req = ws_req_i.valid && ws_req_i.write && in_range(ws_req_i.addr);
   assign readback_req = ws_req_i.valid && !ws_req_i.write && in_range(ws_req_i.addr);
   assign readback_outside = ws_req_i.valid && !ws_req_i.write && !in_range(ws_req_i.addr);
-  assign hit_valid = param_hit_i.valid && in_range(param_hit_i.addr);
+  assign hit_valid = enabled && param_hit_i.valid && in_range(param_hit_i.addr);
 
   bz_store_port #(
       .AddrWidth(AddrWidth),
       .DataWidth(DataWidth)
   ) u_port (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .rst_voted_ni   (rst_n),
-      .run_i          (cfg_i.run),
-      .load_req_i     (load_req),
-      .readback_req_i (readback_req),
-      .req_addr_i     (ws_req_i.addr),
-      .req_data_i     (ws_req_i.data),
-      .scrub_valid_i  (scrub_valid),
-      .scrub_addr_i   (scrub_addr),
-      .sweep_addr_i   (sweep_addr),
-      .slow_ok_i      (slow_ok),
-      .scrub_ok_i     (scrub_ok),
-      .grant_scrub_o  (grant_scrub),
-      .grant_sweep_o  (grant_sweep),
-      .ram_req_o      (ram_req),
-      .ram_we_o       (ram_we),
-      .ram_addr_o     (ram_addr),
-      .ram_wdata_o    (ram_wdata),
-      .ram_rdata_i    (ram_rdata),
-      .read_readback_o(read_readback),
-      .read_priority_o(read_priority),
-      .read_blocked_o (read_blocked),
-      .read_scrub_o   (read_scrub),
-      .read_good_o    (read_good),
-      .read_bad_o     (read_bad),
-      .read_single_o  (read_single),
-      .read_double_o  (read_double),
-      .read_addr_o    (read_addr),
-      .read_word_o    (read_word),
-      .busy_o         (port_busy),
-      .mismatch_o     (mismatch[TmrPort])
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rst_voted_ni      (rst_n),
+      .checking_i        (checking),
+      .enable_i          (enabled),
+      .run_i             (cfg_i.run),
+      .load_req_i        (load_req),
+      .readback_req_i    (readback_req),
+      .req_addr_i        (ws_req_i.addr),
+      .req_data_i        (ws_req_i.data),
+      .scrub_valid_i     (scrub_valid),
+      .scrub_addr_i      (scrub_addr),
+      .sweep_addr_i      (sweep_addr),
+      .slow_ok_i         (slow_ok),
+      .scrub_ok_i        (scrub_ok),
+      .grant_scrub_o     (grant_scrub),
+      .grant_sweep_o     (grant_sweep),
+      .grant_write_back_o(grant_write_back),
+      .ram_req_o         (ram_req),
+      .ram_we_o          (ram_we),
+      .ram_addr_o        (ram_addr),
+      .ram_wdata_o       (ram_wdata),
+      .ram_rdata_i       (ram_rdata),
+      .read_readback_o   (read_readback),
+      .read_priority_o   (read_priority),
+      .read_blocked_o    (read_blocked),
+      .read_scrub_o      (read_scrub),
+      .read_good_o       (read_good),
+      .read_bad_o        (read_bad),
+      .read_single_o     (read_single),
+      .read_double_o     (read_double),
+      .read_addr_o       (read_addr),
+      .read_word_o       (read_word),
+      .busy_o            (port_busy),
+      .mismatch_o        (mismatch[TmrPort])
   );
 
   bz_ram_1p #(
@@ -218,8 +260,9 @@ module bz_weight_store
   ) u_queue (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .rst_voted_ni      (rst_n),
-      .load_req_i        (load_req),
+      .checking_i        (checking),
+      .enable_i          (enabled),
+      .load_req_i        (load_req && enabled),
       .load_addr_i       (ws_req_i.addr),
       .hit_valid_i       (hit_valid),
       .hit_addr_i        (param_hit_i.addr),
@@ -244,6 +287,7 @@ module bz_weight_store
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .rst_voted_ni  (rst_n),
+      .checking_i    (checking),
       .set_valid_i   (read_good || read_bad),
       .set_value_i   (read_bad),
       .set_addr_i    (read_addr),
@@ -269,6 +313,8 @@ module bz_weight_store
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .rst_voted_ni (rst_n),
+      .checking_i   (checking),
+      .enable_i     (enabled),
       .grant_sweep_i(grant_sweep),
       .sweep_o      (sweep_addr),
       .slow_ok_o    (slow_ok),
@@ -318,6 +364,7 @@ module bz_weight_store
   // working copy write
   assign write_ctrl_d.valid  = read_good;
   assign write_ctrl_d.scrub  = read_good && read_priority;
+  assign write_ctrl_d.last   = read_good && !read_priority && 32'(read_addr) == LastAddr;
   assign write_ctrl_d.addr   = read_addr;
   assign write_data_d.data   = read_word;
   assign write_data_d.parity = word_parity(read_addr, read_word);
@@ -355,10 +402,10 @@ module bz_weight_store
     param_wr_o.parity = write_data_q.parity;
   end
 
-  // events
+  // events, none while disabled
   assign events_d.corrected = read_scrub && read_single;
   assign events_d.uncorrectable = read_bad;
-  assign events_d.parity = mark_error || (write_ctrl_q.valid && write_error);
+  assign events_d.parity = enabled && (mark_error || (write_ctrl_q.valid && write_error));
 
   bz_tmr_reg #(
       .T(golden_events_t),
@@ -386,15 +433,16 @@ module bz_weight_store
   always_comb begin
     status_o = '0;
     status_o.idle = !(port_busy || queue_busy || write_ctrl_q.scrub);
+    status_o.swept = enable_q.swept;
     status_o.bad_valid = bad_log_q.valid;
     status_o.bad_addr = bad_log_q.addr;
   end
 
 `ifndef SYNTHESIS
   // The reset of this unit asserts on a clock edge, so after power-up the first edges
-  // run on random state before any reset. Checking starts once a reset has been seen.
+  // run on random state before any reset. Checking starts once a reset has been seen,
+  // here for every submodule.
   logic reset_seen;
-  logic checking;
 
   initial reset_seen = 1'b0;
 
@@ -404,8 +452,46 @@ module bz_weight_store
 
   assign checking = rst_n && reset_seen;
 
+  // Cycles of the round taken from the sweep, counted again from the grants. It does
+  // not use the sweep's budget flags, so a fault in them is caught here.
+  localparam int unsigned TakenWidth = $clog2(Budget + 2);
+
+  logic [TakenWidth-1:0] taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+    end else if (!enabled || (grant_sweep && sweep_addr == '0)) begin
+      taken_q <= '0;
+    end else if (!grant_sweep && 32'(taken_q) <= Budget) begin
+      taken_q <= taken_q + 1'b1;
+    end
+  end
+
+  a_round_budget :
+  assert property (@(posedge clk_i) disable iff (!checking)
+                   (enabled && !grant_sweep) |-> 32'(taken_q) < Budget);
+
+  a_scrub_share :
+  assert property (@(posedge clk_i) disable iff (!checking)
+                   (grant_scrub || grant_write_back) |-> 32'(taken_q) < Budget - ScrubReserve);
+
+  a_write_range :
+  assert property (@(posedge clk_i) disable iff (!checking)
+                   param_wr_o.valid |-> in_range(param_wr_o.addr));
+
   a_response_single :
   assert property (@(posedge clk_i) disable iff (!checking) !(readback_outside && read_readback));
+
+  a_disabled_quiet :
+  assert property (@(posedge clk_i) disable iff (!checking)
+                   !enabled |=> !(events_q.corrected || events_q.uncorrectable ||
+                                  events_q.parity || enable_q.swept));
+
+  a_disabled_log :
+  assert property (@(posedge clk_i) disable iff (!checking) !enabled |=> $stable(bad_log_q));
+`else
+  assign checking = 1'b0;
 `endif
 
 endmodule

@@ -11,4 +11,5 @@ rtl/store/bz_store_marks.sv
 rtl/store/bz_store_sweep.sv
 rtl/store/bz_weight_store.sv
 dv/formal/bz_scrub_check.sv
+dv/unit/store/tb_store_bench.sv
 dv/unit/store/tb_store.sv
