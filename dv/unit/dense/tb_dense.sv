@@ -184,7 +184,7 @@ module tb_dense;
     param_wr.valid = 1'b1;
     param_wr.addr = ParamAddrWidth'(addr);
     param_wr.data = data;
-    param_wr.parity = param_parity(ParamAddrWidth'(addr), data) ^ bad;
+    param_wr.parity = map_parity(EncoderMap, ParamAddrWidth'(addr), data) ^ bad;
     bad_parity[addr] = bad;
     @(negedge clk);
     param_wr = '0;
@@ -689,7 +689,7 @@ module tb_dense;
           param_wr.valid = 1'b1;
           param_wr.addr = ParamAddrWidth'(ParamDenseWeightBase + 5 * DenseInputs + 16 * 3 + 4 * r + 2);
           param_wr.data = 16'h0055;
-          param_wr.parity = param_parity(param_wr.addr, param_wr.data);
+          param_wr.parity = map_parity(EncoderMap, param_wr.addr, param_wr.data);
           @(negedge clk);
           param_wr = '0;
         end
