@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
-"""Latent accuracy of the block against a floating-point ONNX network.
+"""Latent and decoder accuracy of the block against floating-point ONNX networks.
 
-The network takes the case parameters and settings, with the hardware's clipping ranges
+The networks take the case parameters and settings, with the hardware's clipping ranges
 but no intermediate rounding. "generate" writes the input frames for test_accuracy into
-the run folder and "check" compares the latents that the test wrote there.
+the run folder and "check" compares the latents, rebuilt grids and err that the test
+wrote there. The float decoder is fed the latents of the block, and the rebuilt grids
+and err must equal the NumPy integer decoder exactly.
 """
 
 import argparse
@@ -23,6 +25,7 @@ SEED = 4099
 REQUIRED_SHARE = 0.99
 FRAME_FILE = "accuracy_frames.hex"
 LATENT_FILE = "accuracy_latents.txt"
+DECODER_FILE = "accuracy_decoder.txt"
 CASES = pathlib.Path(__file__).resolve().parent.parent / "dv" / "tests" / "cases"
 
 
@@ -36,6 +39,24 @@ def read_cases():
         if line and not line.startswith("#"):
             name, value = line.split()
             shifts[name.replace("_shift", "")] = int(value)
+    return words, shifts
+
+
+def read_decoder_cases():
+    path = CASES / "dec_params.hex"
+    if not path.exists():
+        raise SystemExit(f"FAIL: {path} missing")
+    lines = path.read_text().split("\n")
+    words = np.array([int(x, 16) for x in lines if x and not x.startswith("#")], dtype=np.int64)
+    if words.size != gen_cases.DEC_PARAM_WORDS:
+        raise SystemExit(f"FAIL: dec_params.hex holds {words.size} words")
+    shifts = {}
+    for line in (CASES / "settings_dec.txt").read_text().split("\n"):
+        if line and not line.startswith("#"):
+            name, value = line.split()
+            shifts[name.replace("_shift", "")] = int(value)
+    if set(shifts) != {"dec_dense", "dec_conv", "frames"}:
+        raise SystemExit(f"FAIL: settings_dec.txt holds {sorted(shifts)}")
     return words, shifts
 
 
@@ -83,12 +104,113 @@ def float_network(words, shifts):
     graph = helper.make_graph(
         nodes, "brienz_ae_float",
         [helper.make_tensor_value_info("x", TensorProto.FLOAT, [None, 64])],
-        [helper.make_tensor_value_info("latent", TensorProto.FLOAT, [None, 16])],
+        [helper.make_tensor_value_info("latent", TensorProto.FLOAT, [None, 16]),
+         helper.make_tensor_value_info("a", TensorProto.FLOAT, [None, 64])],
         inits)
     model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 17)])
     onnx.checker.check_model(model)
     return onnxruntime.InferenceSession(model.SerializeToString(),
                                         providers=["CPUExecutionProvider"])
+
+
+def float_decoder(words, shifts):
+    """Dense layer, ReLU and clip, then the transposed convolution that mirrors the encoder's
+    convolution (output row 2i - 1 + u from input row i), ReLU and clip."""
+    p = gen_cases.unpack_decoder(words)
+    f32 = np.float32
+
+    def const(name, value):
+        return numpy_helper.from_array(np.asarray(value, dtype=f32), name)
+
+    inits = [
+        const("ew", p["ew"].T), const("eb", p["eb"]),
+        const("dense_scale", 1.0 / 2.0 ** shifts["dec_dense"]),
+        const("tw", p["tw"].reshape(8, 1, 3, 3)), const("tb", [p["tb"]]),
+        const("conv_scale", 1.0 / 2.0 ** shifts["dec_conv"]),
+        const("zero", 0.0), const("a_max", 255.0),
+        numpy_helper.from_array(np.array([-1, 8, 4, 4], dtype=np.int64), "hidden_shape"),
+    ]
+    nodes = [
+        helper.make_node("Gemm", ["latent", "ew", "eb"], ["s"]),
+        helper.make_node("Mul", ["s", "dense_scale"], ["s_lin"]),
+        helper.make_node("Clip", ["s_lin", "zero", "a_max"], ["hidden"]),
+        helper.make_node("Reshape", ["hidden", "hidden_shape"], ["hidden_grid"]),
+        helper.make_node("ConvTranspose", ["hidden_grid", "tw", "tb"], ["y"], kernel_shape=[3, 3],
+                         strides=[2, 2], pads=[1, 1, 1, 1], output_padding=[1, 1]),
+        helper.make_node("Mul", ["y", "conv_scale"], ["y_lin"]),
+        helper.make_node("Clip", ["y_lin", "zero", "a_max"], ["grid_square"]),
+        helper.make_node("Flatten", ["grid_square"], ["grid"], axis=1),
+    ]
+    graph = helper.make_graph(
+        nodes, "brienz_ae_float_decoder",
+        [helper.make_tensor_value_info("latent", TensorProto.FLOAT, [None, 16])],
+        [helper.make_tensor_value_info("grid", TensorProto.FLOAT, [None, 64])],
+        inits)
+    model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 17)])
+    onnx.checker.check_model(model)
+    return onnxruntime.InferenceSession(model.SerializeToString(),
+                                        providers=["CPUExecutionProvider"])
+
+
+def read_rows(path, width):
+    """Rows of integers, None with a message when the file is missing or malformed."""
+    if not path.exists():
+        print(f"FAIL: {path} missing")
+        return None
+    rows = [line.split() for line in path.read_text().split("\n")
+            if line and not line.startswith("#")]
+    if len(rows) != FRAMES or any(len(r) != width for r in rows):
+        print(f"FAIL: {path} holds {len(rows)} rows, {FRAMES} rows of {width} fields needed")
+        return None
+    return rows
+
+
+def check_decoder(directory, frames, words, shifts, rtl_latent, activations):
+    """Rebuilt grids and err of the block: exact against NumPy, reported against float."""
+    dec_words, dec_shifts = read_decoder_cases()
+    rows = read_rows(directory / DECODER_FILE, 66)
+    if rows is None:
+        return 1
+    try:
+        rtl_grid = np.array([r[:64] for r in rows], dtype=np.int64)
+        rtl_err = np.array([r[64] for r in rows], dtype=np.int64)
+        rtl_bits = np.array([[int(r[65][1]), int(r[65][0])] for r in rows], dtype=np.int64)
+    except (ValueError, IndexError) as error:
+        print(f"FAIL: {directory / DECODER_FILE} unparsed: {error}")
+        return 1
+
+    encoded = gen_cases.encode(frames, words, shifts)
+    integer = gen_cases.decode(encoded["latent"], encoded["act"], dec_words, dec_shifts)
+    rthr = gen_cases.unpack_decoder(dec_words)["rthr"]
+
+    session = float_decoder(dec_words, dec_shifts)
+    grid = session.run(["grid"], {"latent": rtl_latent.astype(np.float32)})[0].astype(np.float64)
+    err = ((activations - grid) ** 2).sum(axis=1)
+    float_bits = (err[:, None] > rthr[None, :]).astype(np.int64)
+    rtl_recon = (rtl_err[:, None] > rthr[None, :]).astype(np.int64)
+
+    grid_exact = rtl_grid == integer["grid"]
+    err_exact = rtl_err == integer["err"]
+    bits_exact = rtl_bits == integer["recon"]
+    within = (np.abs(rtl_grid - grid) <= 1.0).mean()
+    agree = (rtl_recon == float_bits).all(axis=1).mean()
+    print(f"rebuilt activations {rtl_grid.size}")
+    print(f"RTL rebuilt activations within 1 LSB of the float decoder: {within:.4%}")
+    print(f"NumPy rebuilt activations within 1 LSB of the float decoder: "
+          f"{(np.abs(integer['grid'] - grid) <= 1.0).mean():.4%}")
+    print(f"frames whose two reconstruction bits agree with the float decoder: {agree:.4%}")
+    print(f"RTL reconstruction rates {rtl_recon.mean(axis=0)}, float {float_bits.mean(axis=0)}")
+    print(f"RTL rebuilt activations equal to the NumPy integer decoder: {grid_exact.mean():.4%}")
+    print(f"RTL err equal to the NumPy integer decoder: {err_exact.mean():.4%}")
+    status = 0
+    for name, exact in (("rebuilt activation", grid_exact), ("err", err_exact),
+                        ("reconstruction anomaly bit", bits_exact)):
+        if not exact.all():
+            frame = int(np.flatnonzero(~exact.reshape(FRAMES, -1).all(axis=1))[0])
+            print(f"FAIL: {(~exact).sum()} {name} values differ from the NumPy integer decoder, "
+                  f"first in frame {frame}")
+            status = 1
+    return status
 
 
 def accuracy_frames():
@@ -112,19 +234,14 @@ def generate(directory):
 def check(directory):
     words, shifts = read_cases()
     frames = accuracy_frames()
-    path = directory / LATENT_FILE
-    if not path.exists():
-        print(f"FAIL: {path} missing")
-        return 1
-    rows = [line.split() for line in path.read_text().split("\n")
-            if line and not line.startswith("#")]
-    if len(rows) != FRAMES or any(len(r) != 16 for r in rows):
-        print(f"FAIL: {path} holds {len(rows)} rows, {FRAMES} rows of 16 latents needed")
+    rows = read_rows(directory / LATENT_FILE, 16)
+    if rows is None:
         return 1
     rtl = np.array(rows, dtype=np.int64)
 
     session = float_network(words, shifts)
-    reference = session.run(["latent"], {"x": frames.astype(np.float32)})[0].astype(np.float64)
+    reference, activations = session.run(["latent", "a"], {"x": frames.astype(np.float32)})
+    reference = reference.astype(np.float64)
     integer = gen_cases.encode(frames, words, shifts)["latent"]
 
     within = np.abs(rtl - reference) <= 1.0
@@ -136,11 +253,14 @@ def check(directory):
     print(f"NumPy integer latents within 1 LSB of the float network: {integer_share:.4%}")
     print(f"RTL latents equal to the NumPy integer encoder: {exact:.4%}")
     print(f"largest difference {np.abs(rtl - reference).max():.3f} LSB")
+    status = 0
     if share < REQUIRED_SHARE:
         print(f"FAIL: {share:.4%} below {REQUIRED_SHARE:.0%}")
-        return 1
-    print("PASS")
-    return 0
+        status = 1
+    if check_decoder(directory, frames, words, shifts, rtl, activations.astype(np.float64)):
+        status = 1
+    print("FAIL" if status else "PASS")
+    return status
 
 
 def main():

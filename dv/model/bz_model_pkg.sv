@@ -90,15 +90,19 @@ package bz_model_pkg;
   // parameter words as software writes them
   class bz_model_params;
     bit [ParamDataWidth-1:0] words[ParamWords];
+    // decoder words by their index in the decoder's store, software address 4096 + index
+    bit [ParamDataWidth-1:0] dec_words[DecParamWords];
 
     function new();
       foreach (words[i]) words[i] = '0;
+      foreach (dec_words[i]) dec_words[i] = '0;
     endfunction
 
     // copy of every word
     function bz_model_params copy();
       bz_model_params other = new();
       other.words = words;
+      other.dec_words = dec_words;
       return other;
     endfunction
 
@@ -126,6 +130,30 @@ package bz_model_pkg;
       return count == ParamWords;
     endfunction
 
+    // decoder words from a hex file in the same format
+    function bit load_dec_hex(string path);
+      int fd;
+      int count;
+      string line;
+      bit [ParamDataWidth-1:0] value;
+      fd = $fopen(path, "r");
+      if (fd == 0) return 0;
+      count = 0;
+      while (!$feof(
+          fd
+      ) && count < DecParamWords) begin
+        line = "";
+        void'($fgets(line, fd));
+        if (line.len() == 0 || line[0] == "#") continue;
+        if ($sscanf(line, "%h", value) == 1) begin
+          dec_words[count] = value;
+          count++;
+        end
+      end
+      $fclose(fd);
+      return count == DecParamWords;
+    endfunction
+
     // plausible random model: weights and scales keep activations and latents off the rails
     function void draw(longint unsigned seed);
       bz_model_rng rng = new(seed);
@@ -151,6 +179,26 @@ package bz_model_pkg;
       words[ParamScoreThrBase+3] = 16'h0001;
     endfunction
 
+    // Random decoder for the reset shifts (6 and 8). The biases centre h' near the middle
+    // of its range, and the transposed-convolution weights lean positive but small, because
+    // a grid point takes 8 to 32 products depending on the parity of its row and column.
+    function void draw_decoder(longint unsigned seed);
+      bz_model_rng rng = new(seed);
+      for (int i = 0; i < DenseInputs * NumLatents; i++) begin
+        dec_words[DecWeightBase+i] = 16'(rng.range(-64, 64));
+      end
+      for (int n = 0; n < DenseInputs; n++) dec_words[DecBiasBase+n] = 16'(rng.range(3000, 13000));
+      for (int i = 0; i < NumFilters * KernelSize * KernelSize; i++) begin
+        dec_words[DecConvWeightBase+i] = 16'(rng.range(-24, 40));
+      end
+      dec_words[DecConvBiasAddr] = 16'(rng.range(8000, 14000));
+      // err of a near-empty frame against a mid-range grid is close to 64 x 118^2
+      dec_words[DecRthrBase+0] = 16'h8000;
+      dec_words[DecRthrBase+1] = 16'h000C;
+      dec_words[DecRthrBase+2] = 16'hC000;
+      dec_words[DecRthrBase+3] = 16'h000D;
+    endfunction
+
     // shifts from a settings file of name and value lines, returns the frame count
     static function int load_settings(string path, ref bz_cfg_t cfg);
       int fd;
@@ -173,6 +221,9 @@ package bz_model_pkg;
           "conv_shift": cfg.conv_shift = 5'(value);
           "dense_shift": cfg.dense_shift = 5'(value);
           "esum_shift": cfg.esum_shift = 4'(value);
+          "anomaly_mode": cfg.anomaly_mode = 4'(value);
+          "dec_dense_shift": cfg.dec_dense_shift = 5'(value);
+          "dec_conv_shift": cfg.dec_conv_shift = 5'(value);
           "frames": frames = value;
           default: $error("unknown setting %s", name);
         endcase
@@ -181,13 +232,29 @@ package bz_model_pkg;
       return frames;
     endfunction
 
-    // LATENCY and the four shifts as written from register LATENCY on
+    // registers LATENCY to DEC_CONV_SHIFT as written from register LATENCY on; ANOMALY_MODE
+    // sits below LATENCY and is written on its own with anomaly_mode_byte()
     static function bz_byte_queue_t settings_bytes(bz_cfg_t cfg, bit [7:0] latency);
       bz_byte_queue_t data;
       data = {
-        latency, 8'(cfg.act_shift), 8'(cfg.conv_shift), 8'(cfg.dense_shift), 8'(cfg.esum_shift)
+        latency,
+        8'(cfg.act_shift),
+        8'(cfg.conv_shift),
+        8'(cfg.dense_shift),
+        8'(cfg.esum_shift),
+        cfg.align_len,
+        cfg.prbs_len[7:0],
+        cfg.prbs_len[15:8],
+        cfg.period_len[7:0],
+        8'(cfg.period_len[11:8]),
+        8'(cfg.dec_dense_shift),
+        8'(cfg.dec_conv_shift)
       };
       return data;
+    endfunction
+
+    static function bit [7:0] anomaly_mode_byte(bz_cfg_t cfg);
+      return 8'(cfg.anomaly_mode);
     endfunction
 
     // settings that suit draw()
@@ -212,6 +279,9 @@ package bz_model_pkg;
       cfg.align_len = AlignLenReset;
       cfg.prbs_len = PrbsLenReset;
       cfg.period_len = PeriodLenReset;
+      cfg.anomaly_mode = {ModeDistance, ModeDistance};
+      cfg.dec_dense_shift = DecDenseShiftReset;
+      cfg.dec_conv_shift = DecConvShiftReset;
       return cfg;
     endfunction
 
@@ -259,6 +329,28 @@ package bz_model_pkg;
     function longint thr(int t);
       return low_bits(words[ParamScoreThrBase+2*t], 16) |
           (low_bits(words[ParamScoreThrBase+2*t+1], 8) << 16);
+    endfunction
+
+    // decoder fields, n = 16f + 4i + j
+    function longint ew(int n, int k);
+      return sign_extend(dec_words[DecWeightBase+NumLatents*n+k], WeightWidth);
+    endfunction
+
+    function longint eb(int n);
+      return sign_extend(dec_words[DecBiasBase+n], BiasWidth);
+    endfunction
+
+    function longint tw(int f, int u, int v);
+      return sign_extend(dec_words[DecConvWeightBase+9*f+3*u+v], WeightWidth);
+    endfunction
+
+    function longint tb();
+      return sign_extend(dec_words[DecConvBiasAddr], BiasWidth);
+    endfunction
+
+    function longint rthr(int t);
+      return low_bits(dec_words[DecRthrBase+2*t], 16) |
+          (low_bits(dec_words[DecRthrBase+2*t+1], 8) << 16);
     endfunction
   endclass
 
@@ -383,6 +475,64 @@ package bz_model_pkg;
     return cases.size();
   endfunction
 
+  // one line of the NumPy decoder results
+  class bz_dec_expect;
+    longint grid[NumChannels];
+    longint err;
+    bit [NumThresholds-1:0] distance;
+    bit [NumThresholds-1:0] recon;
+    // anomaly bits with both fields of ANOMALY_MODE set to the index
+    bit [NumThresholds-1:0] anomaly[4];
+  endclass
+
+  // fields of a line separated by blanks
+  function automatic void split_fields(string line, ref string fields[$]);
+    string field = "";
+    fields.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == 8'd13) begin
+        if (field.len() > 0) fields.push_back(field);
+        field = "";
+      end else begin
+        field = {field, line.substr(i, i)};
+      end
+    end
+    if (field.len() > 0) fields.push_back(field);
+  endfunction
+
+  // x' of channels 0-63, err, distance, recon and the anomaly bits of modes 0 to 3
+  function automatic int load_dec_expected(string path, ref bz_dec_expect cases[$]);
+    int fd;
+    string line;
+    string fields[$];
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    while (!$feof(
+        fd
+    )) begin
+      bz_dec_expect item = new();
+      line = "";
+      void'($fgets(line, fd));
+      if (line.len() == 0 || line[0] == "#") continue;
+      split_fields(line, fields);
+      if (fields.size() == 0) continue;
+      if (fields.size() != NumChannels + 7) begin
+        $fclose(fd);
+        return -1;
+      end
+      foreach (item.grid[c]) item.grid[c] = fields[c].atoi();
+      item.err = fields[NumChannels].atoi();
+      item.distance = 2'(fields[NumChannels+1].atobin());
+      item.recon = 2'(fields[NumChannels+2].atobin());
+      for (int mode = 0; mode < 4; mode++) begin
+        item.anomaly[mode] = 2'(fields[NumChannels+3+mode].atobin());
+      end
+      cases.push_back(item);
+    end
+    $fclose(fd);
+    return cases.size();
+  endfunction
+
   // every intermediate value of one encoded frame
   class bz_enc_result;
     longint d[NumChannels];
@@ -397,6 +547,13 @@ package bz_model_pkg;
     bit [NumThresholds-1:0] anomaly;
     longint esum_raw;
     longint esum;
+    longint dec_sum[DenseInputs];
+    longint hidden[DenseInputs];
+    longint tconv_sum[NumChannels];
+    longint recon_grid[NumChannels];
+    longint err;
+    bit [NumThresholds-1:0] distance;
+    bit [NumThresholds-1:0] recon;
 
     // raw values packed as the 768-bit frame vector
     function frame_vector_t raw_vector();
@@ -478,8 +635,66 @@ package bz_model_pkg;
         longint diff = res.latent[k] - p.mean(k);
         res.score += p.iv(k) * diff * diff;
       end
-      for (int t = 0; t < NumThresholds; t++) res.anomaly[t] = res.score > p.thr(t);
+      for (int t = 0; t < NumThresholds; t++) res.distance[t] = res.score > p.thr(t);
+
+      decode(p, cfg, res);
+      res.anomaly = anomaly_bits(cfg.anomaly_mode, res.distance, res.recon);
       return res;
+    endfunction
+
+    // decoder from the latents and activations in res, whatever ANOMALY_MODE says
+    static function void decode(bz_model_params p, bz_cfg_t cfg, bz_enc_result res);
+      longint sum[GridSize][GridSize];
+      int dense_shift = int'(cfg.dec_dense_shift);
+      int conv_shift = int'(cfg.dec_conv_shift);
+
+      // dense layer
+      for (int n = 0; n < DenseInputs; n++) begin
+        longint s = p.eb(n);
+        for (int k = 0; k < NumLatents; k++) s += p.ew(n, k) * res.latent[k];
+        if (s >= (longint'(1) << (DecDenseAccWidth - 1)) ||
+            s < -(longint'(1) << (DecDenseAccWidth - 1)))
+          $error("decoder dense sum %0d out of range", s);
+        res.dec_sum[n] = s;
+        res.hidden[n] = clamp(round_shift((s > 0) ? s : 0, dense_shift), 0, 255);
+      end
+
+      // transposed convolution, each h' spread over its 3x3 footprint
+      for (int r = 0; r < GridSize; r++) begin
+        for (int c = 0; c < GridSize; c++) sum[r][c] = p.tb();
+      end
+      for (int f = 0; f < NumFilters; f++) begin
+        for (int i = 0; i < ConvOutSize; i++) begin
+          for (int j = 0; j < ConvOutSize; j++) begin
+            for (int u = 0; u < KernelSize; u++) begin
+              for (int v = 0; v < KernelSize; v++) begin
+                int row = 2 * i - 1 + u;
+                int col = 2 * j - 1 + v;
+                if (row >= 0 && row < GridSize && col >= 0 && col < GridSize) begin
+                  sum[row][col] += p.tw(f, u, v) * res.hidden[16*f+4*i+j];
+                end
+              end
+            end
+          end
+        end
+      end
+      for (int ch = 0; ch < NumChannels; ch++) begin
+        longint y = sum[ch/GridSize][ch%GridSize];
+        if (y >= (longint'(1) << (DecConvAccWidth - 1)) ||
+            y < -(longint'(1) << (DecConvAccWidth - 1)))
+          $error("transposed convolution sum %0d out of range", y);
+        res.tconv_sum[ch] = y;
+        res.recon_grid[ch] = clamp(round_shift((y > 0) ? y : 0, conv_shift), 0, 255);
+      end
+
+      // reconstruction error
+      res.err = 0;
+      for (int ch = 0; ch < NumChannels; ch++) begin
+        longint diff = res.a[ch] - res.recon_grid[ch];
+        res.err += diff * diff;
+      end
+      if (res.err >= (longint'(1) << ErrWidth)) $error("err %0d out of range", res.err);
+      for (int t = 0; t < NumThresholds; t++) res.recon[t] = res.err > p.rthr(t);
     endfunction
   endclass
 
@@ -689,6 +904,9 @@ package bz_model_pkg;
       CntDroppedAccepts: return StickyDrop;
       CntLostRecords: return StickyLost;
       CntLinkResets, CntTrainingFrames, CntAccepts: return -1;
+      CntDecGoldenCorrected: return StickyDecGoldenCorrected;
+      CntDecGoldenUncorrectable: return StickyDecGoldenUncorrectable;
+      CntDecParityHits: return StickyDecParity;
       default: return index;
     endcase
   endfunction
@@ -1012,6 +1230,11 @@ package bz_model_pkg;
       count(CntFcPrelock);
     endfunction
 
+    // an event of the decoder or its store, which counts only while the decoder is enabled
+    function void decoder_event(int index, int amount = 1);
+      if (decoder_enabled(cfg)) count(index, amount);
+    endfunction
+
     // suspect flags once the slot has left flight, suspect data frames counted once
     function void finalize(longint slot_number);
       bz_slot_out out;
@@ -1192,12 +1415,16 @@ package bz_model_pkg;
     bit [7:0] pointer;
     bit [7:0] staged_low[bit [7:0]];
     bit [15:0] read_snapshot;
-    bit [11:0] param_addr;
+    bit [ParamSpaceWidth-1:0] param_addr;
     bit [15:0] readback;
     bit [15:0] param_snapshot;
     bit readback_valid;
     bit [CrossingWidth-1:0] snap_crossing;
     bit [PeriodWidth-1:0] snap_period;
+    // DEC_SWEPT, set by the bench when it sees the sweep done and implied by the run state
+    bit dec_swept;
+    bit [15:0] bad_addr;
+    bit [15:0] dec_bad_addr;
 
     function new(bz_model_params store);
       golden = store;
@@ -1217,7 +1444,10 @@ package bz_model_pkg;
       readback_valid = 1'b0;
       clear_events();
       snap_crossing = '0;
-      snap_period   = '0;
+      snap_period = '0;
+      dec_swept = 1'b0;
+      bad_addr = '0;
+      dec_bad_addr = '0;
     endfunction
 
     // a refused load or setting
@@ -1235,6 +1465,21 @@ package bz_model_pkg;
 
     function bit [NumSticky-1:0] flag_value();
       return (chain != null) ? (sticky | chain.flags()) : sticky;
+    endfunction
+
+    // software addresses that hold a word in either store
+    static function bit encoder_address(int unsigned address);
+      return address < ParamWords;
+    endfunction
+
+    static function bit decoder_address(int unsigned address);
+      return address >= DecParamSpaceBase && address < DecParamSpaceBase + DecParamWords;
+    endfunction
+
+    function bit [15:0] golden_word(int unsigned address);
+      if (encoder_address(address)) return golden.words[address];
+      if (decoder_address(address)) return golden.dec_words[address-DecParamSpaceBase];
+      return 16'h0000;
     endfunction
 
     // the pointer after a data byte at address
@@ -1261,6 +1506,13 @@ package bz_model_pkg;
       end
     endfunction
 
+    // a new ANOMALY_MODE; enabling the decoder starts a new sweep round
+    function void set_anomaly_mode(bit [3:0] mode);
+      bit was_enabled = decoder_enabled(cfg);
+      cfg.anomaly_mode = mode;
+      if (!decoder_enabled(cfg) || !was_enabled) dec_swept = 1'b0;
+    endfunction
+
     // a register write of one byte
     function void write_byte(bit [7:0] address, bit [7:0] data);
       bit [15:0] value;
@@ -1274,8 +1526,13 @@ package bz_model_pkg;
           run_request = data[0];
           if (!data[0]) cfg.run = 1'b0;
         end
-        RegSticky0, RegSticky1: begin
-          bit [NumSticky-1:0] mask = (address == RegSticky0) ? 14'(data) : {data[5:0], 8'd0};
+        RegSticky0, RegSticky1, RegSticky2: begin
+          bit [NumSticky-1:0] mask;
+          case (address)
+            RegSticky0: mask = NumSticky'(data);
+            RegSticky1: mask = NumSticky'({data, 8'd0});
+            default: mask = {data[0], 16'd0};
+          endcase
           sticky &= ~mask;
           if (chain != null) chain.clear_sticky(mask);
         end
@@ -1284,14 +1541,18 @@ package bz_model_pkg;
           else if (cfg.run) refuse(1'b0);
           else cfg.latency = data;
         end
-        RegActShift, RegConvShift, RegDenseShift, RegEsumShift, RegAlignLen: begin
+        RegAnomalyMode, RegActShift, RegConvShift, RegDenseShift, RegEsumShift, RegAlignLen,
+            RegDecDenseShift, RegDecConvShift: begin
           if (cfg.run) refuse(1'b0);
           else begin
             case (address)
+              RegAnomalyMode: set_anomaly_mode(data[3:0]);
               RegActShift: cfg.act_shift = data[4:0];
               RegConvShift: cfg.conv_shift = data[4:0];
               RegDenseShift: cfg.dense_shift = data[4:0];
               RegEsumShift: cfg.esum_shift = data[3:0];
+              RegDecDenseShift: cfg.dec_dense_shift = data[4:0];
+              RegDecConvShift: cfg.dec_conv_shift = data[4:0];
               default: cfg.align_len = data;
             endcase
           end
@@ -1304,14 +1565,17 @@ package bz_model_pkg;
           else if (address == RegPrbsLen + 1) cfg.prbs_len = value;
           else if (address == RegPeriodLen + 1) cfg.period_len = value[11:0];
           else if (address == RegParamAddr + 1) begin
-            param_addr = value[11:0];
+            param_addr = value[ParamSpaceWidth-1:0];
             start_readback();
           end else begin
-            if (cfg.run || param_addr >= ParamWords) refuse(1'b0);
-            else begin
+            if (cfg.run) refuse(1'b0);
+            else if (encoder_address(param_addr)) begin
               golden.words[param_addr] = value;
               param_addr++;
-            end
+            end else if (decoder_address(param_addr)) begin
+              golden.dec_words[param_addr-DecParamSpaceBase] = value;
+              param_addr++;
+            end else refuse(1'b0);
           end
         end
         default: ;
@@ -1320,7 +1584,7 @@ package bz_model_pkg;
 
     // readback register after the readback completes
     function void start_readback();
-      readback = (param_addr < ParamWords) ? golden.words[param_addr] : 16'h0000;
+      readback = golden_word(param_addr);
       readback_valid = 1'b1;
     endfunction
 
@@ -1345,20 +1609,25 @@ package bz_model_pkg;
       if (address >= RegCounterBase && address < RegCounterBase + 2 * NumCounters)
         return address[0] == 1'b0;
       return address inside {RegPrbsLen, RegPeriodLen, RegParamAddr, RegBadAddr,
-                             RegSnapCrossing, RegSnapPeriod};
+                             RegSnapCrossing, RegSnapPeriod, RegDecBadAddr};
     endfunction
 
-    // whole register value, STATUS bits that depend on timing are left to the bench
+    // Whole register value. STATUS bits that depend on timing (locked, pending, throttle,
+    // training, busy) are left to the bench, and DEC_SWEPT is as last noted.
     function bit [15:0] register_value(bit [7:0] address);
+      bit [NumSticky-1:0] flags;
       if (address >= RegCounterBase && address < RegCounterBase + 2 * NumCounters)
         return 16'(counter_value((address - RegCounterBase) / 2));
+      flags = flag_value();
       case (address)
         RegId: return IdValue;
         RegVersion: return VersionValue;
         RegCtrl: return {15'd0, run_request};
-        RegStatus: return {14'd0, cfg.run, 1'b0};
-        RegSticky0: return 16'(flag_value() & 14'hFF);
-        RegSticky1: return 16'(flag_value() >> 8);
+        RegStatus: return {8'd0, dec_swept, decoder_enabled(cfg), 4'd0, cfg.run, 1'b0};
+        RegSticky0: return 16'(flags[7:0]);
+        RegSticky1: return 16'(flags[15:8]);
+        RegSticky2: return 16'(flags[16]);
+        RegAnomalyMode: return 16'(cfg.anomaly_mode);
         RegLatency: return cfg.latency;
         RegActShift: return cfg.act_shift;
         RegConvShift: return cfg.conv_shift;
@@ -1367,18 +1636,48 @@ package bz_model_pkg;
         RegAlignLen: return cfg.align_len;
         RegPrbsLen: return cfg.prbs_len;
         RegPeriodLen: return cfg.period_len;
+        RegDecDenseShift: return cfg.dec_dense_shift;
+        RegDecConvShift: return cfg.dec_conv_shift;
         RegParamAddr: return param_addr;
         RegParamStatus: return {14'd0, readback_valid, 1'b0};
-        RegBadAddr: return 16'd0;
+        RegBadAddr: return bad_addr;
         RegSnapCrossing: return (chain != null) ? chain.snap_crossing : snap_crossing;
         RegSnapPeriod: return (chain != null) ? chain.snap_period : snap_period;
+        RegDecBadAddr: return dec_bad_addr;
         default: return 16'd0;
       endcase
     endfunction
 
-    // the run state once the weight store is idle
+    // the run state once both stores are idle, and the decoder swept while it is enabled
     function void enter_run();
-      if (run_request) cfg.run = 1'b1;
+      if (run_request) begin
+        cfg.run = 1'b1;
+        if (decoder_enabled(cfg)) dec_swept = 1'b1;
+      end
+    endfunction
+
+    // the bench saw DEC_SWEPT rise
+    function void note_dec_swept();
+      if (decoder_enabled(cfg)) dec_swept = 1'b1;
+    endfunction
+
+    // a golden read with a single-bit or uncorrectable error, by software address; the
+    // decoder's store reads nothing while the decoder is disabled
+    function void golden_error(int unsigned address, bit uncorrectable);
+      if (decoder_address(address)) begin
+        if (!decoder_enabled(cfg)) return;
+        count(uncorrectable ? CntDecGoldenUncorrectable : CntDecGoldenCorrected);
+        if (uncorrectable) dec_bad_addr = {1'b1, 2'b00, 13'(address)};
+      end else begin
+        count(uncorrectable ? CntGoldenUncorrectable : CntGoldenCorrected);
+        if (uncorrectable) bad_addr = {1'b1, 3'b000, 12'(address)};
+      end
+    endfunction
+
+    // a parity hit in a working word, datapath register or select copy of either part
+    function void parity_hit(bit decoder);
+      if (!decoder) count(CntParityHits);
+      else if (decoder_enabled(cfg)) count(CntDecParityHits);
     endfunction
   endclass
 

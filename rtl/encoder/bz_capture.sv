@@ -576,6 +576,9 @@ module bz_capture
           cfg_i.align_len,
           cfg_i.prbs_len,
           cfg_i.period_len,
+          cfg_i.anomaly_mode,
+          cfg_i.dec_dense_shift,
+          cfg_i.dec_conv_shift,
           slot_i.count,
           slot_i.period[PeriodWidth-1:PeriodLowWidth],
           side5_q.row

@@ -227,7 +227,10 @@ module bz_conv
           cfg_i.esum_shift,
           cfg_i.align_len,
           cfg_i.prbs_len,
-          cfg_i.period_len
+          cfg_i.period_len,
+          cfg_i.anomaly_mode,
+          cfg_i.dec_dense_shift,
+          cfg_i.dec_conv_shift
       };
 
 `ifndef SYNTHESIS

@@ -1,27 +1,42 @@
-// latents of the accuracy frames for scripts/onnx_accuracy.py
+// latents, rebuilt grids and err of the accuracy frames for scripts/onnx_accuracy.py
 task automatic test_accuracy();
   localparam int unsigned AccuracyFrames = 10_000;
+  // the decoder's mode fields, reconstruction for both anomaly bits
+  localparam logic [7:0] AccuracyMode = {4'd0, ModeReconstruction, ModeReconstruction};
   bz_model_frame frames[$];
   bz_cfg_t cfg;
   string dir;
   string frame_path;
   string latent_path;
+  string decoder_path;
   int first_slot;
   int written;
+  int decoder_written;
+  int misplaced;
   int fd;
   logic [127:0] seen[int];
+  logic [ActWidth-1:0] grid_seen[int][NumChannels];
+  bit [GridSize-1:0] rows_seen[int];
+  longint err_seen[int];
   logic [7:0] settings[$];
+  logic [7:0] mode[$];
   logic [127:0] capture;
 
   watchdog_limit = 2_000_000;
   if (!$value$plusargs("ACCURACY_FRAMES=%s", frame_path)) frame_path = "accuracy_frames.hex";
   if (!$value$plusargs("ACCURACY_LATENTS=%s", latent_path)) latent_path = "accuracy_latents.txt";
+  if (!$value$plusargs("ACCURACY_DECODER=%s", decoder_path))
+    decoder_path = "accuracy_decoder.txt";
   dir = find_cases_dir();
   if (dir == "") $fatal(1, "accuracy: case folder not found");
   if (!env.params.load_hex({dir, "/params.hex"})) $fatal(1, "accuracy: params.hex incomplete");
+  if (!env.params.load_dec_hex({dir, "/dec_params.hex"}))
+    $fatal(1, "accuracy: dec_params.hex incomplete");
   cfg = env.chain.cfg;
   if (bz_model_params::load_settings({dir, "/settings.txt"}, cfg) <= 0)
     $fatal(1, "accuracy: settings.txt unreadable");
+  if (bz_model_params::load_settings({dir, "/settings_dec.txt"}, cfg) <= 0)
+    $fatal(1, "accuracy: settings_dec.txt unreadable");
   if (load_frames(frame_path, frames) != AccuracyFrames)
     $fatal(
         1,
@@ -30,10 +45,20 @@ task automatic test_accuracy();
         AccuracyFrames
     );
 
-  // golden words by deposit, one scrub round, shifts over i2c
+  // golden words of both stores by deposit, one scrub round, settings and mode over i2c
   prepare();
+  @(negedge clk);
+  for (int address = 0; address < DecParamWords; address++) begin
+    golden_data = env.params.dec_words[address];
+    #1ps;
+    dut.u_dec_store.u_golden.mem[address] = golden_code;
+  end
   settings = bz_model_params::settings_bytes(cfg, 8'd64);
   env.reg_write(RegLatency, settings);
+  mode = {AccuracyMode};
+  env.reg_write(RegAnomalyMode, mode);
+  if (!decoder_enabled(env.chain.cfg) || env.chain.cfg.dec_conv_shift != cfg.dec_conv_shift)
+    $fatal(1, "accuracy: decoder settings did not reach the chain model");
   env.enter_run();
   env.start_frames(env.now() + 40);
   env.wait_until(env.now() + 44);
@@ -48,19 +73,51 @@ task automatic test_accuracy();
     env.forced[first_slot+n] = vector;
   end
 
-  // trigger link capture by slot
+  // Trigger link, rebuilt grid and err by slot. Cycle 0 of slot s is lock-relative cycle
+  // 4s + 3, so grid step i is seen at 4s + 24 + i and err at 4s + 31.
   env.quiet = 1'b1;
+  misplaced = 0;
   while (env.now() < env.cycle_of(
       first_slot + AccuracyFrames + 12, 3
   )) begin
     longint relative;
+    bz_dec_grid_t grid;
     @(negedge vif.clk);
     relative = env.relative(env.now());
     if (vif.trig_valid === 1'b1 && relative >= 35) begin
       capture[127-32*int'((relative-35)%4)-:32] = vif.trig_data;
       if ((relative - 35) % 4 == 3) seen[int'((relative-35)/4)] = capture;
     end
+
+    grid = dut.u_decoder.grid;
+    if (grid.valid === 1'b1 && relative >= 24) begin
+      longint offset = relative - 24 - longint'(grid.step);
+      int slot = int'(offset / 4);
+      if (offset < 0 || offset % 4 != 0) begin
+        misplaced++;
+      end else begin
+        if (!rows_seen.exists(slot)) rows_seen[slot] = '0;
+        for (int index = 0; index < DecRowsPerStep; index++) begin
+          int row = 2 * int'(grid.step) - 1 + index;
+          bit complete = (index == 1) || (index == 0 && grid.step != 0) ||
+              (index == 2 && grid.step == 3);
+          if (complete) begin
+            for (int col = 0; col < GridSize; col++) begin
+              grid_seen[slot][GridSize*row+col] = grid.rows[index][col];
+            end
+            rows_seen[slot][row] = 1'b1;
+          end
+        end
+      end
+    end
+
+    if (dut.u_decoder.rsp_o.valid === 1'b1 && relative >= 31) begin
+      if ((relative - 31) % 4 != 0) misplaced++;
+      else err_seen[int'((relative-31)/4)] = longint'(dut.u_decoder.err_q);
+    end
   end
+  if (misplaced != 0)
+    env.error($sformatf("accuracy: %0d grid steps or err values outside their cycle", misplaced));
 
   // latents of data frames only
   fd = $fopen(latent_path, "w");
@@ -87,6 +144,29 @@ task automatic test_accuracy();
   end
   $fclose(fd);
   $display("accuracy: %0d frames of latents written to %s", written, latent_path);
-  if (written != AccuracyFrames) env.error("not every frame was written");
+
+  // rebuilt grid, err and the anomaly bits of the trigger frame
+  fd = $fopen(decoder_path, "w");
+  if (fd == 0) $fatal(1, "accuracy: cannot write %s", decoder_path);
+  $fdisplay(fd, "# x' of channels 0-63, err and anomaly bits (bit 1 then bit 0) of test_accuracy");
+  decoder_written = 0;
+  foreach (frames[n]) begin
+    int slot = first_slot + n;
+    string line;
+    if (!rows_seen.exists(slot) || rows_seen[slot] != '1 || !err_seen.exists(slot) ||
+        !seen.exists(slot)) begin
+      env.error($sformatf("accuracy: no complete grid and err for slot %0d", slot));
+      continue;
+    end
+    line = "";
+    for (int c = 0; c < NumChannels; c++) line = {line, $sformatf("%0d ", grid_seen[slot][c])};
+    line = {line, $sformatf("%0d %b", err_seen[slot], seen[slot][117:116])};
+    $fdisplay(fd, "%s", line);
+    decoder_written++;
+  end
+  $fclose(fd);
+  $display("accuracy: %0d frames of grids and err written to %s", decoder_written, decoder_path);
+  if (written != AccuracyFrames || decoder_written != AccuracyFrames)
+    env.error("not every frame was written");
   pass_or_fail(AccuracyFrames, 0);
 endtask

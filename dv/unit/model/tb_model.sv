@@ -245,7 +245,7 @@ module tb_model;
     bit [7:0] expected_reset[bit [7:0]];
     expected_reset = '{
         8'h00: 8'hB2,
-        8'h01: 8'h01,
+        8'h01: 8'h02,
         8'h02: 8'h00,
         8'h03: 8'h00,
         8'h08: 8'd64,
@@ -259,7 +259,12 @@ module tb_model;
         8'h10: 8'hFF,
         8'h11: 8'h0F,
         8'h06: 8'h00,
-        8'h50: 8'h00
+        8'h07: 8'h00,
+        8'h12: 8'd6,
+        8'h13: 8'd8,
+        8'h4C: 8'h00,
+        8'h50: 8'h00,
+        8'h51: 8'h00
     };
     foreach (expected_reset[address]) begin
       regs.i2c_write(address, none);
@@ -300,6 +305,186 @@ module tb_model;
     check(regs.cfg.act_shift == 5'd8 && regs.counts[CntRefusedWrites] == 4, "setting in run state");
     regs.i2c_write(RegCtrl, '{8'h02});
     check(!regs.cfg.run && regs.counts[CntRefusedWrites] == 0, "clear and back to configuration");
+  endtask
+
+  // both parameter ranges, the new settings, STATUS, the sticky bytes and the decoder events
+  task automatic check_decoder_registers();
+    bz_model_params store = new();
+    bz_reg_model regs = new(store);
+    bit [7:0] data[$];
+    bit [7:0] none[$];
+
+    // decoder words at 4096 to 6348, the last one then the pointer moves on to 6349
+    regs.i2c_write(RegParamAddr, '{8'h00, 8'h10, 8'h34, 8'h12, 8'h78, 8'h56});
+    check(store.dec_words[0] == 16'h1234 && store.dec_words[1] == 16'h5678, "decoder loads");
+    check(regs.param_addr == 13'd4098, "PARAM_ADDR after decoder loads");
+    regs.i2c_write(RegParamAddr, '{8'hCC, 8'h18, 8'hCD, 8'hAB, 8'h01, 8'h00});
+    check(store.dec_words[DecParamWords-1] == 16'hABCD, "last decoder word loaded");
+    check(regs.param_addr == 13'd6349 && regs.counts[CntRefusedWrites] == 1,
+          "load past the decoder map refused");
+    check(store.rthr(1) == 64'hCD_0000, $sformatf("RTHR[1] from the low byte: %h", store.rthr(1)));
+
+    // the gap between the maps refuses loads and reads back zero
+    regs.i2c_write(RegParamAddr, '{8'h45, 8'h09, 8'h11, 8'h22});
+    check(regs.param_addr == 13'd2373 && regs.counts[CntRefusedWrites] == 2, "load at 2373");
+    regs.i2c_write(RegParamAddr, '{8'hFF, 8'h0F, 8'h11, 8'h22});
+    check(regs.counts[CntRefusedWrites] == 3, "load at 4095");
+    regs.i2c_write(RegParamAddr, '{8'hFF, 8'h1F});
+    regs.i2c_read(4, data);
+    check(data[0] == 0 && data[1] == 0, "readback of 8191 is zero");
+    check(regs.param_addr == 13'd1, $sformatf("PARAM_ADDR wraps through 0: %0d", regs.param_addr));
+    regs.i2c_write(RegParamAddr, '{8'hFF, 8'h0F});
+    regs.i2c_read(6, data);
+    check({data[1], data[0]} == 16'h0000 && {data[3], data[2]} == 16'h1234 &&
+            {data[5], data[4]} == 16'h5678, "readback from 4095 across into the decoder map");
+    regs.i2c_write(RegParamAddr, none);
+    regs.i2c_read(2, data);
+    check({data[1], data[0]} == 16'h1002, "PARAM_ADDR reads 13 bits");
+
+    // the new settings, the decoder follows ANOMALY_MODE
+    regs.i2c_write(RegAnomalyMode, '{8'hF6});
+    check(regs.cfg.anomaly_mode == 4'h6 && decoder_enabled(regs.cfg), "ANOMALY_MODE bits 3:0");
+    regs.i2c_write(RegDecDenseShift, '{8'hE3, 8'hE4});
+    check(regs.cfg.dec_dense_shift == 5'd3 && regs.cfg.dec_conv_shift == 5'd4, "decoder shifts");
+    regs.i2c_write(RegAnomalyMode, none);
+    regs.i2c_read(1, data);
+    check(data[0] == 8'h06, "ANOMALY_MODE reads back");
+    regs.i2c_write(RegStatus, none);
+    regs.i2c_read(1, data);
+    check(data[0] == 8'h40, $sformatf("STATUS %h with the decoder enabled, not swept", data[0]));
+    regs.i2c_write(RegCtrl, '{8'h01});
+    regs.enter_run();
+    regs.i2c_write(RegStatus, none);
+    regs.i2c_read(1, data);
+    check(data[0] == 8'hC2, $sformatf("STATUS %h in the run state", data[0]));
+    regs.i2c_write(RegAnomalyMode, '{8'h00});
+    regs.i2c_write(RegDecConvShift, '{8'd1});
+    regs.i2c_write(RegParamAddr, '{8'h00, 8'h10, 8'h00, 8'h00});
+    check(regs.cfg.anomaly_mode == 4'h6 && regs.cfg.dec_conv_shift == 5'd4 &&
+            store.dec_words[0] == 16'h1234 && regs.counts[CntRefusedWrites] == 6,
+          "decoder settings and loads refused in the run state");
+    regs.i2c_write(RegCtrl, '{8'h00});
+    regs.i2c_write(RegAnomalyMode, '{8'h00});
+    regs.i2c_write(RegStatus, none);
+    regs.i2c_read(1, data);
+    check(data[0] == 8'h00, $sformatf("STATUS %h with the decoder disabled", data[0]));
+
+    // decoder events count only while the decoder is enabled
+    regs.golden_error(DecParamSpaceBase + 7, 1'b1);
+    regs.parity_hit(1'b1);
+    regs.golden_error(2000, 1'b1);
+    check(regs.counts[CntDecGoldenUncorrectable] == 0 && regs.counts[CntDecParityHits] == 0 &&
+            regs.dec_bad_addr == 0 && regs.counts[CntGoldenUncorrectable] == 1 &&
+            regs.bad_addr == 16'h87D0, "decoder events while disabled");
+    regs.i2c_write(RegAnomalyMode, '{8'h0D});
+    regs.golden_error(DecParamSpaceBase + 2252, 1'b1);
+    regs.golden_error(DecParamSpaceBase + 3, 1'b0);
+    regs.parity_hit(1'b1);
+    check(regs.counts[CntDecGoldenUncorrectable] == 1 && regs.counts[CntDecGoldenCorrected] == 1 &&
+            regs.counts[CntDecParityHits] == 1 && regs.counts[CntParityHits] == 0,
+          "decoder events while enabled");
+    regs.i2c_write(RegCounterBase + 2 * CntDecParityHits, none);
+    regs.i2c_read(2, data);
+    check({data[1], data[0]} == 16'd1, "counter 21 at 0x4A");
+    regs.i2c_write(RegDecBadAddr, none);
+    regs.i2c_read(2, data);
+    check({data[1], data[0]} == 16'h98CC, $sformatf("DEC_BAD_ADDR %h%h", data[1], data[0]));
+
+    // sticky flags 8 to 15 in STICKY1, flag 16 in STICKY2
+    regs.i2c_write(RegSticky0, none);
+    regs.i2c_read(1, data);
+    check(data[0] == 8'h04, $sformatf("STICKY0 %h", data[0]));
+    regs.i2c_write(RegSticky1, none);
+    regs.i2c_read(3, data);
+    check(data[0] == 8'hC4 && data[1] == 8'h0D && data[2] == 8'h01, $sformatf(
+          "STICKY1 %h and STICKY2 %h", data[0], data[2]));
+    regs.i2c_write(RegSticky2, '{8'h01});
+    check(regs.sticky == 17'h0C404, $sformatf("STICKY2 cleared alone: %h", regs.sticky));
+    regs.i2c_write(RegSticky1, '{8'h80});
+    check(regs.sticky == 17'h04404, $sformatf("STICKY1 bit 7 clears flag 15: %h", regs.sticky));
+  endtask
+
+  // the SV decoder against the NumPy decoder, every value of every frame and mode
+  task automatic check_decoder_vectors(string suffix, string words);
+    bz_model_params params = new();
+    bz_cfg_t cfg = bz_model_params::default_cfg();
+    bz_model_frame frames[$];
+    bz_dec_expect cases[$];
+    string dir = find_cases_dir();
+    int frame_count;
+    int compared = 0;
+    string set = (suffix == "_full") ? "" : suffix;
+
+    if (dir == "") $fatal(1, "case folder not found");
+    if (!params.load_hex({dir, "/params.hex"})) $fatal(1, "params.hex incomplete");
+    if (!params.load_dec_hex({dir, "/", words})) $fatal(1, "%s incomplete", words);
+    frame_count = bz_model_params::load_settings({dir, "/settings", set, ".txt"}, cfg);
+    if (bz_model_params::load_settings({dir, "/settings_dec.txt"}, cfg) != frame_count)
+      $fatal(1, "settings_dec.txt frame count");
+    if (load_frames({dir, "/frames.hex"}, frames) != frame_count) $fatal(1, "frames.hex count");
+    if (load_dec_expected({dir, "/expected_dec", suffix, ".txt"}, cases) != frame_count)
+      $fatal(1, "expected_dec%s.txt unreadable or short", suffix);
+    if (frame_count < MinFrames) $fatal(1, "only %0d frames", frame_count);
+
+    foreach (frames[n]) begin
+      bz_enc_result res;
+      @(posedge clk);
+      for (int mode = 0; mode < 16; mode++) begin
+        bit [NumThresholds-1:0] expected;
+        cfg.anomaly_mode = 4'(mode);
+        res = bz_encoder_model::encode(params, cfg, frames[n]);
+        for (int t = 0; t < NumThresholds; t++) expected[t] = cases[n].anomaly[(mode>>(2*t))%4][t];
+        check(res.anomaly == expected, $sformatf(
+              "dec%s frame %0d mode %h anomaly %b expected %b", suffix, n, mode, res.anomaly,
+              expected));
+      end
+      for (int c = 0; c < NumChannels; c++) begin
+        check(res.recon_grid[c] == cases[n].grid[c], $sformatf(
+              "dec%s frame %0d x' %0d: %0d expected %0d", suffix, n, c, res.recon_grid[c],
+              cases[n].grid[c]));
+      end
+      check(res.err == cases[n].err, $sformatf(
+            "dec%s frame %0d err %0d expected %0d", suffix, n, res.err, cases[n].err));
+      check(res.distance == cases[n].distance, $sformatf(
+            "dec%s frame %0d distance %b expected %b", suffix, n, res.distance, cases[n].distance));
+      check(res.recon == cases[n].recon, $sformatf(
+            "dec%s frame %0d recon %b expected %b", suffix, n, res.recon, cases[n].recon));
+      compared++;
+    end
+    check(compared == frame_count, "every decoder vector compared");
+    $display("decoder vectors compared in dec%s: %0d", suffix, compared);
+  endtask
+
+  // draw_decoder() with draw() and the reset decoder shifts keeps h' and x' mostly in range
+  task automatic check_drawn_decoder();
+    bz_model_params params = new();
+    bz_cfg_t cfg = bz_model_params::draw_cfg();
+    bz_model_frame frames[$];
+    string dir = find_cases_dir();
+    int hidden_clamped = 0;
+    int grid_clamped = 0;
+    int recon_set[NumThresholds] = '{0, 0};
+    int values = 0;
+    params.draw(7);
+    params.draw_decoder(8);
+    void'(load_frames({dir, "/frames.hex"}, frames));
+    check(cfg.dec_dense_shift == 5'd6 && cfg.dec_conv_shift == 5'd8 && cfg.anomaly_mode == 0,
+          "draw_cfg keeps the decoder reset values");
+    foreach (frames[n]) begin
+      bz_enc_result res = bz_encoder_model::encode(params, cfg, frames[n]);
+      foreach (res.hidden[i]) hidden_clamped += int'(res.hidden[i] == 0 || res.hidden[i] == 255);
+      foreach (res.recon_grid[i])
+        grid_clamped += int'(res.recon_grid[i] == 0 || res.recon_grid[i] == 255);
+      for (int t = 0; t < NumThresholds; t++) recon_set[t] += int'(res.recon[t]);
+      check(res.anomaly == res.distance, "mode 0 gives the distance bits");
+      values++;
+    end
+    $display("drawn decoder: h' clamped %0d of %0d, x' clamped %0d of %0d, recon %0d, %0d of %0d",
+             hidden_clamped, values * DenseInputs, grid_clamped, values * NumChannels, recon_set[0],
+             recon_set[1], values);
+    check(hidden_clamped * 10 < values * DenseInputs, "h' mostly inside 0 to 255");
+    check(grid_clamped * 10 < values * NumChannels, "x' mostly inside 0 to 255");
+    check(params.copy().dec_words == params.dec_words, "copy() takes the decoder words");
   endtask
 
   // accepts through the chain: no data while L > s, then the raw values of slot s - L
@@ -365,13 +550,19 @@ module tb_model;
     check_crc();
     check_records();
     check_registers();
+    check_decoder_registers();
     check_fast_commands();
     check_vectors("");
     check_vectors("_zero");
     check_vectors("_odd");
+    check_decoder_vectors("", "dec_params.hex");
+    check_decoder_vectors("_zero", "dec_params.hex");
+    check_decoder_vectors("_odd", "dec_params.hex");
+    check_decoder_vectors("_full", "dec_params_full.hex");
+    check_drawn_decoder();
     check_chain();
     check_readout();
-    if (errors != 0 || checks < 3 * MinFrames * 22 + 16 * 38)
+    if (errors != 0 || checks < 3 * MinFrames * 22 + 4 * MinFrames * (16 + 64 + 3) + 16 * 38)
       $fatal(1, "%0d errors in %0d checks", errors, checks);
     $display("TEST PASSED model: %0d checks", checks);
     $finish;
