@@ -10,6 +10,13 @@ rtl/encoder/bz_dense.sv
 rtl/encoder/bz_encoder.sv
 rtl/encoder/bz_param_bank.sv
 rtl/encoder/bz_scorer.sv
+rtl/decoder/bz_dec_dense_group.sv
+rtl/decoder/bz_dec_dense.sv
+rtl/decoder/bz_dec_tconv_filter.sv
+rtl/decoder/bz_dec_tconv.sv
+rtl/decoder/bz_dec_act_delay.sv
+rtl/decoder/bz_dec_error.sv
+rtl/decoder/bz_decoder.sv
 rtl/framer/bz_prbs7.sv
 rtl/framer/bz_trig_framer.sv
 rtl/store/bz_store_port.sv

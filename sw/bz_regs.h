@@ -12,6 +12,8 @@
 #define BZ_REG_STATUS 0x03u
 #define BZ_REG_STICKY0 0x04u
 #define BZ_REG_STICKY1 0x05u
+#define BZ_REG_ANOMALY_MODE 0x06u
+#define BZ_REG_STICKY2 0x07u
 #define BZ_REG_LATENCY 0x08u
 #define BZ_REG_ACT_SHIFT 0x09u
 #define BZ_REG_CONV_SHIFT 0x0Au
@@ -20,6 +22,8 @@
 #define BZ_REG_ALIGN_LEN 0x0Du
 #define BZ_REG_PRBS_LEN 0x0Eu
 #define BZ_REG_PERIOD_LEN 0x10u
+#define BZ_REG_DEC_DENSE_SHIFT 0x12u
+#define BZ_REG_DEC_CONV_SHIFT 0x13u
 #define BZ_REG_PARAM_ADDR 0x14u
 #define BZ_REG_PARAM_DATA 0x16u
 #define BZ_REG_PARAM_STATUS 0x18u
@@ -28,10 +32,11 @@
 #define BZ_REG_SNAP_PERIOD 0x1Eu
 #define BZ_REG_COUNTER_BASE 0x20u
 #define BZ_REG_COUNTER(i) (BZ_REG_COUNTER_BASE + 2u * (i))
+#define BZ_REG_DEC_BAD_ADDR 0x50u
 
 /* identification values */
 #define BZ_ID_VALUE 0xB2u
-#define BZ_VERSION_VALUE 0x01u
+#define BZ_VERSION_VALUE 0x02u
 
 /* reset values */
 #define BZ_CTRL_RESET 0x00u
@@ -43,6 +48,9 @@
 #define BZ_ALIGN_LEN_RESET 4u
 #define BZ_PRBS_LEN_RESET 16u
 #define BZ_PERIOD_LEN_RESET 0xFFFu
+#define BZ_ANOMALY_MODE_RESET 0x00u
+#define BZ_DEC_DENSE_SHIFT_RESET 6u
+#define BZ_DEC_CONV_SHIFT_RESET 8u
 
 /* CTRL */
 #define BZ_CTRL_RUN_SHIFT 0u
@@ -63,8 +71,21 @@
 #define BZ_STATUS_TRAINING_MASK 0x10u
 #define BZ_STATUS_STORE_BUSY_SHIFT 5u
 #define BZ_STATUS_STORE_BUSY_MASK 0x20u
+#define BZ_STATUS_DEC_ENABLED_SHIFT 6u
+#define BZ_STATUS_DEC_ENABLED_MASK 0x40u
+#define BZ_STATUS_DEC_SWEPT_SHIFT 7u
+#define BZ_STATUS_DEC_SWEPT_MASK 0x80u
 
-/* sticky flags, bit n of the 14-bit value STICKY1:STICKY0 */
+/* ANOMALY_MODE, one 2-bit field per anomaly bit t; the decoder runs when either is not 0 */
+#define BZ_ANOMALY_MODE_SHIFT(t) (2u * (t))
+#define BZ_ANOMALY_MODE_MASK(t) (0x3u << BZ_ANOMALY_MODE_SHIFT(t))
+#define BZ_ANOMALY_MODE(t, mode) (((mode) & 0x3u) << BZ_ANOMALY_MODE_SHIFT(t))
+#define BZ_MODE_DISTANCE 0u
+#define BZ_MODE_RECONSTRUCTION 1u
+#define BZ_MODE_EITHER 2u
+#define BZ_MODE_BOTH 3u
+
+/* sticky flags, bit n of the 17-bit value STICKY2:STICKY1:STICKY0 */
 #define BZ_STICKY_TMR 0u
 #define BZ_STICKY_GOLDEN_CORRECTED 1u
 #define BZ_STICKY_GOLDEN_UNCORRECTABLE 2u
@@ -79,8 +100,13 @@
 #define BZ_STICKY_LATENCY_REFUSED 11u
 #define BZ_STICKY_DROP 12u
 #define BZ_STICKY_LOST 13u
+#define BZ_STICKY_DEC_GOLDEN_CORRECTED 14u
+#define BZ_STICKY_DEC_GOLDEN_UNCORRECTABLE 15u
+#define BZ_STICKY_DEC_PARITY 16u
+#define BZ_NUM_STICKY 17u
 #define BZ_STICKY0_MASK 0xFFu
-#define BZ_STICKY1_MASK 0x3Fu
+#define BZ_STICKY1_MASK 0xFFu
+#define BZ_STICKY2_MASK 0x01u
 
 /* settings */
 #define BZ_LATENCY_MIN 32u
@@ -92,9 +118,12 @@
 #define BZ_ALIGN_LEN_MASK 0xFFu
 #define BZ_PRBS_LEN_MASK 0xFFFFu
 #define BZ_PERIOD_LEN_MASK 0x0FFFu
+#define BZ_ANOMALY_MODE_REG_MASK 0x0Fu
+#define BZ_DEC_DENSE_SHIFT_MASK 0x1Fu
+#define BZ_DEC_CONV_SHIFT_MASK 0x1Fu
 
 /* parameter load and readback */
-#define BZ_PARAM_ADDR_MASK 0x0FFFu
+#define BZ_PARAM_ADDR_MASK 0x1FFFu
 #define BZ_PARAM_DATA_MASK 0xFFFFu
 #define BZ_PARAM_STATUS_UNCORRECTABLE_SHIFT 0u
 #define BZ_PARAM_STATUS_UNCORRECTABLE_MASK 0x01u
@@ -104,6 +133,10 @@
 #define BZ_BAD_ADDR_ADDR_MASK 0x0FFFu
 #define BZ_BAD_ADDR_VALID_SHIFT 15u
 #define BZ_BAD_ADDR_VALID_MASK 0x8000u
+#define BZ_DEC_BAD_ADDR_ADDR_SHIFT 0u
+#define BZ_DEC_BAD_ADDR_ADDR_MASK 0x1FFFu
+#define BZ_DEC_BAD_ADDR_VALID_SHIFT 15u
+#define BZ_DEC_BAD_ADDR_VALID_MASK 0x8000u
 
 /* timing snapshot */
 #define BZ_SNAP_CROSSING_MASK 0x0FFFu
@@ -129,10 +162,18 @@
 #define BZ_COUNTER_LINK_RESETS 16u
 #define BZ_COUNTER_TRAINING_FRAMES 17u
 #define BZ_COUNTER_ACCEPTS 18u
-#define BZ_NUM_COUNTERS 19u
+#define BZ_COUNTER_DEC_GOLDEN_CORRECTED 19u
+#define BZ_COUNTER_DEC_GOLDEN_UNCORRECTABLE 20u
+#define BZ_COUNTER_DEC_PARITY_HITS 21u
+#define BZ_NUM_COUNTERS 22u
 #define BZ_COUNTER_MAX 0xFFFFu
 
-/* parameter address map, 16-bit words */
+/* parameter space of PARAM_ADDR, bit 12 selects the decoder's store */
+#define BZ_PARAM_SPACE_WORDS 8192u
+#define BZ_PARAM_STORE_BIT 12u
+#define BZ_PARAM_DEC_SPACE_BASE 4096u
+
+/* encoder words, 16 bits each */
 #define BZ_PARAM_PED_BASE 0u
 #define BZ_PARAM_GAIN_BASE 64u
 #define BZ_PARAM_ZS_BASE 128u
@@ -172,5 +213,27 @@
 #define BZ_PARAM_IV_WIDTH 8u
 #define BZ_PARAM_THR_LOW_WIDTH 16u
 #define BZ_PARAM_THR_HIGH_WIDTH 8u
+
+/* decoder words, 16 bits each, at BZ_PARAM_DEC_SPACE_BASE and up */
+#define BZ_PARAM_EW_BASE 4096u
+#define BZ_PARAM_EB_BASE 6144u
+#define BZ_PARAM_TW_BASE 6272u
+#define BZ_PARAM_TB 6344u
+#define BZ_PARAM_RTHR_BASE 6345u
+#define BZ_PARAM_DEC_WORDS 2253u
+#define BZ_PARAM_DEC_LAST 6348u
+
+#define BZ_PARAM_EW(n, k) (BZ_PARAM_EW_BASE + 16u * (n) + (k))
+#define BZ_PARAM_EB(n) (BZ_PARAM_EB_BASE + (n))
+#define BZ_PARAM_TW(f, u, v) (BZ_PARAM_TW_BASE + 9u * (f) + 3u * (u) + (v))
+#define BZ_PARAM_RTHR_LOW(t) (BZ_PARAM_RTHR_BASE + 2u * (t))
+#define BZ_PARAM_RTHR_HIGH(t) (BZ_PARAM_RTHR_BASE + 2u * (t) + 1u)
+
+#define BZ_PARAM_EW_WIDTH 8u
+#define BZ_PARAM_EB_WIDTH 16u
+#define BZ_PARAM_TW_WIDTH 8u
+#define BZ_PARAM_TB_WIDTH 16u
+#define BZ_PARAM_RTHR_LOW_WIDTH 16u
+#define BZ_PARAM_RTHR_HIGH_WIDTH 8u
 
 #endif

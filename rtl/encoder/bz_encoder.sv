@@ -1,22 +1,25 @@
 module bz_encoder
   import bz_pkg::*;
 (
-    input  logic                             clk_i,
+    input  logic                              clk_i,
     // the assertions read the reset copies as data in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic           [            2:0] rst_ni,
+    input  logic            [            2:0] rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                             fe_valid_i,
-    input  logic                             fe_first_i,
-    input  logic           [FeDataWidth-1:0] fe_data_i,
-    input  bz_slot_t                         slot_i,
-    input  bz_cfg_t                          cfg_i,
-    input  bz_param_wr_t                     param_wr_i,
-    output bz_param_hit_t                    param_hit_o,
-    output bz_lb_wr_t                        lb_wr_o,
-    output bz_lb_meta_wr_t                   lb_meta_wr_o,
-    output bz_trig_req_t                     trig_req_o,
-    output bz_events_t                       events_o
+    input  logic                              fe_valid_i,
+    input  logic                              fe_first_i,
+    input  logic            [FeDataWidth-1:0] fe_data_i,
+    input  bz_slot_t                          slot_i,
+    input  bz_cfg_t                           cfg_i,
+    input  bz_param_wr_t                      param_wr_i,
+    output bz_param_hit_t                     param_hit_o,
+    output bz_lb_wr_t                         lb_wr_o,
+    output bz_lb_meta_wr_t                    lb_meta_wr_o,
+    output bz_trig_req_t                      trig_req_o,
+    output bz_dec_latents_t                   dec_latents_o,
+    output bz_dec_act_t                       dec_act_o,
+    input  bz_dec_rsp_t                       dec_rsp_i,
+    output bz_events_t                        events_o
 );
 
   // A slot that is t cycles past its word 3 sits in side-band entry (t + 3 - phase) / 4.
@@ -29,11 +32,14 @@ module bz_encoder
   localparam int unsigned EntryConv = 2;
   localparam int unsigned EntryLatents = 4;
   localparam int unsigned EntryScore = 5;
+  localparam int unsigned EntryDecoder = 7;
   localparam int unsigned EntryRequest = 8;
   localparam logic [PhaseWidth-1:0] PhaseLast = PhaseWidth'(WordsPerFrame - 1);
   localparam logic [PhaseWidth-1:0] PhaseLatents = PhaseWidth'(0);
   localparam logic [PhaseWidth-1:0] PhaseScore = PhaseWidth'(1);
   localparam logic [PhaseWidth-1:0] PhaseEsum = PhaseWidth'(1);
+  localparam logic [PhaseWidth-1:0] PhaseResponse = PhaseWidth'(3);
+  localparam logic [PhaseWidth-1:0] PhaseAnomaly = PhaseWidth'(0);
 
   // a slot is in flight from its phase 0 (cycle -3) to the request in cycle 30
   localparam int unsigned RunWindow = 33;
@@ -58,6 +64,11 @@ module bz_encoder
     logic [NumThresholds-1:0] anomaly;
     logic [EsumWidth-1:0] esum;
   } result_t;
+
+  typedef struct packed {
+    logic [NumThresholds-1:0] distance;
+    logic [NumThresholds-1:0] recon;
+  } score_pair_t;
 
   // capture
   logic [LanesPerWord-1:0][ActWidth-1:0] act;
@@ -161,6 +172,10 @@ module bz_encoder
       .latents_suspect_o(latents_suspect),
       .events_o         (dense_events)
   );
+
+  // decoder inputs
+  assign dec_latents_o = '{valid: latents_valid, latents: latents};
+  assign dec_act_o = '{valid: act_valid, quarter: act_quarter, act: act};
 
   // energy sum, held from cycle 6 to cycle 13 in two entries used in turn, with
   // the capture register's own parity verdict kept beside it
@@ -283,6 +298,56 @@ module bz_encoder
     if (align_pointer_q >= AlignPointerWidth'(AlignEntries)) request_error = 1'b1;
   end
 
+  // Anomaly bits. The pointer names the slot's entry from cycle 27 to 30, so its distance
+  // bits are taken with the decoder's response in cycle 28 and the anomaly bits are
+  // registered in cycle 29. The request then carries them straight from a register, and
+  // the entry's own parity is still checked at the request.
+  logic decoder_on;
+  logic response_step;
+  logic anomaly_step;
+  score_pair_t pair_d;
+  score_pair_t pair_q;
+  logic pair_error;
+  logic pair_hit;
+  logic [NumThresholds-1:0] anomaly_d;
+  logic [NumThresholds-1:0] anomaly_q;
+  logic anomaly_error;
+  logic decoder_suspect;
+
+  assign decoder_on = decoder_enabled(cfg_i);
+  assign response_step = phase_q == PhaseResponse;
+  assign anomaly_step = phase_q == PhaseAnomaly;
+
+  assign pair_d = '{
+          distance: request_result.anomaly,
+          recon: (decoder_on && dec_rsp_i.valid) ? dec_rsp_i.recon : '0
+      };
+
+  bz_par_reg #(
+      .Width($bits(score_pair_t))
+  ) u_pair (
+      .clk_i  (clk_i),
+      .en_i   (response_step),
+      .d_i    (pair_d),
+      .q_o    (pair_q),
+      .error_o(pair_error)
+  );
+
+  assign anomaly_d = anomaly_bits(cfg_i.anomaly_mode, pair_q.distance, pair_q.recon);
+
+  bz_par_reg #(
+      .Width(NumThresholds)
+  ) u_anomaly (
+      .clk_i  (clk_i),
+      .en_i   (anomaly_step),
+      .d_i    (anomaly_d),
+      .q_o    (anomaly_q),
+      .error_o(anomaly_error)
+  );
+
+  // a missing response counts as a suspect one
+  assign decoder_suspect = response_step && decoder_on && (!dec_rsp_i.valid || dec_rsp_i.suspect);
+
   // configuration state during a slot in flight
   logic [RunCountWidth-1:0] run_count_d;
   logic [RunCountWidth-1:0] run_count_q;
@@ -313,6 +378,9 @@ module bz_encoder
   slot_records_t records_updated;
   logic records_mismatch;
 
+  // only a slot in flight is checked, the register is never loaded before the first one
+  assign pair_hit = anomaly_step && records_q[EntryRequest].exists && pair_error;
+
   always_comb begin
     records_updated = records_q;
 
@@ -329,6 +397,8 @@ module bz_encoder
       records_updated[EntryLatents].suspect = 1'b1;
     end
     if (score_valid && score_suspect) records_updated[EntryScore].suspect = 1'b1;
+    if (decoder_suspect) records_updated[EntryDecoder].suspect = 1'b1;
+    if (pair_hit) records_updated[EntryRequest].suspect = 1'b1;
 
     records_d = records_updated;
     if (phase_q == PhaseLast) begin
@@ -364,10 +434,11 @@ module bz_encoder
     trig_req_o.valid = request;
     trig_req_o.present = records_q[EntryRequest].present;
     trig_req_o.tag = records_q[EntryRequest].tag;
-    trig_req_o.anomaly = request_result.anomaly;
+    trig_req_o.anomaly = anomaly_q;
     trig_req_o.latents = request_result.latents;
     trig_req_o.esum = request_result.esum;
-    trig_req_o.suspect = records_q[EntryRequest].suspect || request_error || run_suspect;
+    trig_req_o.suspect = records_q[EntryRequest].suspect || request_error || anomaly_error ||
+        run_suspect;
   end
 
   // parity reports, one per cycle in fixed order
@@ -397,7 +468,7 @@ module bz_encoder
   always_comb begin
     events_o = capture_events | conv_events | dense_events | scorer_events;
     events_o.parity_hit = events_o.parity_hit || (latents_valid && esum_held_error[esum_pointer_q]) ||
-        (request && request_error);
+        pair_hit || (request && (request_error || anomaly_error));
     events_o.tmr_mismatch = events_o.tmr_mismatch || esum_pointer_mismatch ||
         align_pointer_mismatch || run_count_mismatch || records_mismatch || hit_mismatch ||
         phase_mismatch;
@@ -437,6 +508,41 @@ module bz_encoder
   a_align_pointer_range :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
       align_pointer_q < AlignPointerWidth'(AlignEntries));
+
+  a_response_phase :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      dec_rsp_i.valid |-> slot_i.phase == PhaseResponse);
+
+  // anomaly bits against the entry read at the request and the response two cycles back
+  logic [NumThresholds-1:0][1:0] check_mode;
+  logic [1:0][NumThresholds-1:0] check_recon;
+  logic check_pair_hit;
+
+  always_ff @(posedge clk_i) begin
+    check_mode <= cfg_i.anomaly_mode;
+    check_recon <= {check_recon[0], (decoder_on && dec_rsp_i.valid) ? dec_rsp_i.recon : '0};
+    check_pair_hit <= pair_hit;
+  end
+
+  a_anomaly_bits :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      request && !request_error && !anomaly_error && !check_pair_hit |->
+      trig_req_o.anomaly == anomaly_bits(check_mode, request_result.anomaly, check_recon[1]));
+
+  a_distance_mode :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      request && check_mode == '0 && !request_error && !anomaly_error && !check_pair_hit |->
+      trig_req_o.anomaly == request_result.anomaly);
+
+  a_decoder_suspect :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      request && $past(
+      decoder_on && (!dec_rsp_i.valid || dec_rsp_i.suspect), 2
+  ) |-> trig_req_o.suspect);
+
+  a_anomaly_loaded_before_request :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      request |-> $past(anomaly_step) && $past(response_step, 2));
 `endif
 
 endmodule

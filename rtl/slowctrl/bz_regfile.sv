@@ -15,6 +15,9 @@ module bz_regfile
     output ws_req_t                                          ws_req_o,
     input  ws_rsp_t                                          ws_rsp_i,
     input  ws_status_t                                       ws_status_i,
+    output ws_req_t                                          dec_ws_req_o,
+    input  ws_rsp_t                                          dec_ws_rsp_i,
+    input  ws_status_t                                       dec_ws_status_i,
     input  logic                                             locked_i,
     input  logic                                             throttle_i,
     input  logic                                             training_i,
@@ -29,16 +32,32 @@ module bz_regfile
 
   localparam int unsigned WideWidth = 2 * RegDataWidth;
   localparam logic [ParamAddrWidth-1:0] ParamLastAddr = ParamAddrWidth'(ParamWords - 1);
+  localparam logic [ParamAddrWidth-1:0] DecParamLastAddr = ParamAddrWidth'(DecParamWords - 1);
   localparam logic [RegAddrWidth-1:0] RegCounterLast =
       RegCounterBase + RegAddrWidth'(2 * NumCounters - 1);
   localparam int unsigned CtrlRunBit = 0;
   localparam int unsigned CtrlClearBit = 1;
   localparam int unsigned BadAddrValidBit = 15;
+  localparam int unsigned AnomalyModeWidth = 2 * NumThresholds;
   localparam int unsigned OutstandingWidth = 2;
   localparam int unsigned CounterIndexWidth = $clog2(NumCounters);
 
   typedef logic [RegDataWidth-1:0] reg_byte_t;
   typedef logic [WideWidth-1:0] reg_wide_t;
+  typedef logic [ParamSpaceWidth-1:0] space_addr_t;
+  typedef logic [ParamAddrWidth-1:0] store_addr_t;
+
+  typedef enum logic {
+    StoreEncoder = 1'b0,
+    StoreDecoder = 1'b1
+  } store_e;
+
+  // the parameter space holds each store's words from the start of its half
+  function automatic logic in_space(input space_addr_t space_addr);
+    store_addr_t local_addr;
+    local_addr = space_addr[ParamAddrWidth-1:0];
+    return space_addr[ParamStoreBit] ? local_addr <= DecParamLastAddr : local_addr <= ParamLastAddr;
+  endfunction
 
   // settings and state
   localparam bz_cfg_t CfgReset = '{
@@ -56,14 +75,18 @@ module bz_regfile
       dec_conv_shift: DecConvShiftReset
   };
 
-  // parameter address and readback register
+  // Parameter address and readback register. Each store answers its own readbacks in
+  // order, so a response lands only when it is the last one outstanding from the store that
+  // the newest readback went to.
   typedef struct packed {
-    logic [ParamAddrWidth-1:0] addr;
+    space_addr_t addr;
     logic [ParamDataWidth-1:0] readback;
     logic readback_uncorrectable;
     logic readback_valid;
     logic readback_expected;
+    store_e readback_store;
     logic [OutstandingWidth-1:0] outstanding;
+    logic [OutstandingWidth-1:0] dec_outstanding;
   } param_state_t;
 
   // bus side: staging, snapshot and output pulses
@@ -73,6 +96,7 @@ module bz_regfile
     reg_byte_t snapshot;
     reg_rsp_t rsp;
     ws_req_t ws_req;
+    ws_req_t dec_ws_req;
     logic clear_counters;
     logic [NumSticky-1:0] sticky_clear;
     logic refused;
@@ -131,6 +155,12 @@ module bz_regfile
           wide_value = WideWidth'(ws_status_i.bad_addr);
           wide_value[BadAddrValidBit] = ws_status_i.bad_valid;
         end
+        RegDecBadAddr: begin
+          if (dec_ws_status_i.bad_valid) begin
+            wide_value = WideWidth'({1'b1, dec_ws_status_i.bad_addr});
+            wide_value[BadAddrValidBit] = 1'b1;
+          end
+        end
         RegSnapCrossing: wide_value = WideWidth'(snap_crossing_i);
         RegSnapPeriod: wide_value = snap_period_i;
         default: wide_read = 1'b0;
@@ -140,6 +170,11 @@ module bz_regfile
 
   // byte read mux
   reg_byte_t read_data;
+  logic decoder_on;
+  logic stores_idle;
+
+  assign decoder_on  = decoder_enabled(cfg_q);
+  assign stores_idle = ws_status_i.idle && dec_ws_status_i.idle;
 
   always_comb begin
     read_data = '0;
@@ -151,22 +186,28 @@ module bz_regfile
         RegVersion: read_data = VersionValue;
         RegCtrl: read_data[CtrlRunBit] = bus_q.run_request;
         RegStatus:
-        read_data = RegDataWidth'({
-          !ws_status_i.idle,
+        read_data = {
+          decoder_on && dec_ws_status_i.swept,
+          decoder_on,
+          !stores_idle,
           training_i,
           throttle_i,
           bus_q.run_request && !cfg_q.run,
           cfg_q.run,
           locked_i
-        });
+        };
         RegSticky0: read_data = sticky_i[RegDataWidth-1:0];
-        RegSticky1: read_data = RegDataWidth'(sticky_i[NumSticky-1:RegDataWidth]);
+        RegSticky1: read_data = sticky_i[2*RegDataWidth-1:RegDataWidth];
+        RegSticky2: read_data = RegDataWidth'(sticky_i[NumSticky-1:2*RegDataWidth]);
+        RegAnomalyMode: read_data = RegDataWidth'(cfg_q.anomaly_mode);
         RegLatency: read_data = cfg_q.latency;
         RegActShift: read_data = RegDataWidth'(cfg_q.act_shift);
         RegConvShift: read_data = RegDataWidth'(cfg_q.conv_shift);
         RegDenseShift: read_data = RegDataWidth'(cfg_q.dense_shift);
         RegEsumShift: read_data = RegDataWidth'(cfg_q.esum_shift);
         RegAlignLen: read_data = cfg_q.align_len;
+        RegDecDenseShift: read_data = RegDataWidth'(cfg_q.dec_dense_shift);
+        RegDecConvShift: read_data = RegDataWidth'(cfg_q.dec_conv_shift);
         RegParamStatus:
         read_data = RegDataWidth'({param_q.readback_valid, param_q.readback_uncorrectable});
         default: ;
@@ -178,13 +219,16 @@ module bz_regfile
   logic setting_write;
   logic latency_in_range;
   logic readback_start;
-  logic [ParamAddrWidth-1:0] readback_addr;
+  space_addr_t readback_addr;
   logic load_start;
   logic response_taken;
+  logic dec_response_taken;
+  logic run_ready;
 
   assign latency_in_range = (wdata >= RegDataWidth'(LatencyMin))
       && (wdata <= RegDataWidth'(LatencyMax));
   assign response_taken = ws_rsp_i.valid && (param_q.outstanding != '0);
+  assign dec_response_taken = dec_ws_rsp_i.valid && (param_q.dec_outstanding != '0);
 
   always_comb begin
     cfg_d = cfg_q;
@@ -192,6 +236,7 @@ module bz_regfile
     bus_d = bus_q;
     bus_d.rsp = '0;
     bus_d.ws_req = '0;
+    bus_d.dec_ws_req = '0;
     bus_d.clear_counters = 1'b0;
     bus_d.sticky_clear = '0;
     bus_d.refused = 1'b0;
@@ -209,7 +254,7 @@ module bz_regfile
         bus_d.snapshot = wide_value[WideWidth-1:RegDataWidth];
       end
       if (addr == RegParamData) begin
-        param_d.addr   = param_q.addr + ParamAddrWidth'(1);
+        param_d.addr   = param_q.addr + ParamSpaceWidth'(1);
         readback_start = 1'b1;
         readback_addr  = param_d.addr;
       end
@@ -227,8 +272,14 @@ module bz_regfile
         end
 
         RegSticky0: bus_d.sticky_clear[RegDataWidth-1:0] = wdata;
-        RegSticky1:
-        bus_d.sticky_clear[NumSticky-1:RegDataWidth] = wdata[NumSticky-RegDataWidth-1:0];
+        RegSticky1: bus_d.sticky_clear[2*RegDataWidth-1:RegDataWidth] = wdata;
+        RegSticky2:
+        bus_d.sticky_clear[NumSticky-1:2*RegDataWidth] = wdata[NumSticky-2*RegDataWidth-1:0];
+
+        RegAnomalyMode: begin
+          setting_write = 1'b1;
+          if (!cfg_q.run) cfg_d.anomaly_mode = wdata[AnomalyModeWidth-1:0];
+        end
 
         RegLatency: begin
           setting_write = 1'b1;
@@ -264,6 +315,16 @@ module bz_regfile
           if (!cfg_q.run) cfg_d.align_len = wdata;
         end
 
+        RegDecDenseShift: begin
+          setting_write = 1'b1;
+          if (!cfg_q.run) cfg_d.dec_dense_shift = wdata[ShiftWidth-1:0];
+        end
+
+        RegDecConvShift: begin
+          setting_write = 1'b1;
+          if (!cfg_q.run) cfg_d.dec_conv_shift = wdata[ShiftWidth-1:0];
+        end
+
         RegPrbsLen, RegPeriodLen, RegParamAddr, RegParamData: bus_d.staging = wdata;
 
         RegPrbsLen + RegAddrWidth'(1): begin
@@ -277,16 +338,16 @@ module bz_regfile
         end
 
         RegParamAddr + RegAddrWidth'(1): begin
-          param_d.addr   = ParamAddrWidth'({wdata, bus_q.staging});
+          param_d.addr   = ParamSpaceWidth'({wdata, bus_q.staging});
           readback_start = 1'b1;
           readback_addr  = param_d.addr;
         end
 
         // a refused load leaves PARAM_ADDR where it was
         RegParamData + RegAddrWidth'(1): begin
-          if (!cfg_q.run && (param_q.addr <= ParamLastAddr)) begin
+          if (!cfg_q.run && in_space(param_q.addr)) begin
             load_start   = 1'b1;
-            param_d.addr = param_q.addr + ParamAddrWidth'(1);
+            param_d.addr = param_q.addr + ParamSpaceWidth'(1);
           end else begin
             bus_d.refused = 1'b1;
           end
@@ -305,28 +366,56 @@ module bz_regfile
 
     // weight store requests
     if (load_start) begin
-      bus_d.ws_req.valid = 1'b1;
-      bus_d.ws_req.write = 1'b1;
-      bus_d.ws_req.addr  = param_q.addr;
-      bus_d.ws_req.data  = {wdata, bus_q.staging};
+      if (param_q.addr[ParamStoreBit]) begin
+        bus_d.dec_ws_req.valid = 1'b1;
+        bus_d.dec_ws_req.write = 1'b1;
+        bus_d.dec_ws_req.addr  = param_q.addr[ParamAddrWidth-1:0];
+        bus_d.dec_ws_req.data  = {wdata, bus_q.staging};
+      end else begin
+        bus_d.ws_req.valid = 1'b1;
+        bus_d.ws_req.write = 1'b1;
+        bus_d.ws_req.addr  = param_q.addr[ParamAddrWidth-1:0];
+        bus_d.ws_req.data  = {wdata, bus_q.staging};
+      end
     end
 
-    // Addresses past the model read back as zero without a store request. The
-    // outstanding count lets the answers to superseded readbacks drain unseen.
+    // Addresses outside both stores read back as zero without a request. The outstanding
+    // counts let the answers to superseded readbacks drain unseen.
     if (response_taken) begin
       param_d.outstanding = param_q.outstanding - OutstandingWidth'(1);
-      if (param_q.outstanding == OutstandingWidth'(1) && param_q.readback_expected) begin
+      if (param_q.outstanding == OutstandingWidth'(1) && param_q.readback_expected &&
+          param_q.readback_store == StoreEncoder) begin
         param_d.readback = ws_rsp_i.data;
         param_d.readback_uncorrectable = ws_rsp_i.uncorrectable;
         param_d.readback_valid = 1'b1;
       end
     end
 
+    if (dec_response_taken) begin
+      param_d.dec_outstanding = param_q.dec_outstanding - OutstandingWidth'(1);
+      if (param_q.dec_outstanding == OutstandingWidth'(1) && param_q.readback_expected &&
+          param_q.readback_store == StoreDecoder) begin
+        param_d.readback = dec_ws_rsp_i.data;
+        param_d.readback_uncorrectable = dec_ws_rsp_i.uncorrectable;
+        param_d.readback_valid = 1'b1;
+      end
+    end
+
     if (readback_start) begin
-      if (readback_addr <= ParamLastAddr) begin
-        bus_d.ws_req.valid = 1'b1;
-        bus_d.ws_req.addr = readback_addr;
+      if (in_space(readback_addr) && readback_addr[ParamStoreBit]) begin
+        bus_d.dec_ws_req.valid = 1'b1;
+        bus_d.dec_ws_req.addr = readback_addr[ParamAddrWidth-1:0];
         param_d.readback_expected = 1'b1;
+        param_d.readback_store = StoreDecoder;
+        param_d.readback_valid = 1'b0;
+        if (param_d.dec_outstanding != '1) begin
+          param_d.dec_outstanding = param_d.dec_outstanding + OutstandingWidth'(1);
+        end
+      end else if (in_space(readback_addr)) begin
+        bus_d.ws_req.valid = 1'b1;
+        bus_d.ws_req.addr = readback_addr[ParamAddrWidth-1:0];
+        param_d.readback_expected = 1'b1;
+        param_d.readback_store = StoreEncoder;
         param_d.readback_valid = 1'b0;
         if (param_d.outstanding != '1) begin
           param_d.outstanding = param_d.outstanding + OutstandingWidth'(1);
@@ -339,8 +428,11 @@ module bz_regfile
       end
     end
 
-    // run state entry once the weight store has nothing queued
-    if (bus_q.run_request && !cfg_q.run && ws_status_i.idle) begin
+    // Run state entry once neither store has anything queued and the decoder's working copy
+    // is complete. The mode after this cycle's write is used, so an ANOMALY_MODE write never
+    // slips into the run state ahead of the decoder's sweep.
+    run_ready = stores_idle && (!decoder_enabled(cfg_d) || dec_ws_status_i.swept);
+    if (bus_q.run_request && !cfg_q.run && run_ready) begin
       cfg_d.run = 1'b1;
     end
   end
@@ -385,8 +477,13 @@ module bz_regfile
   assign cfg_o = cfg_q;
   assign reg_rsp_o = bus_q.rsp;
   assign ws_req_o = bus_q.ws_req;
+  assign dec_ws_req_o = bus_q.dec_ws_req;
   assign clear_counters_o = bus_q.clear_counters;
   assign sticky_clear_o = bus_q.sticky_clear;
+
+  // the encoder's store sweeps in every state
+  logic unused_status;
+  assign unused_status = ws_status_i.swept;
 
   always_comb begin
     events_o = '0;
@@ -418,7 +515,10 @@ module bz_regfile
         cfg_o.esum_shift,
         cfg_o.align_len,
         cfg_o.prbs_len,
-        cfg_o.period_len
+        cfg_o.period_len,
+        cfg_o.anomaly_mode,
+        cfg_o.dec_dense_shift,
+        cfg_o.dec_conv_shift
       }
   ));
 
@@ -426,8 +526,16 @@ module bz_regfile
   assert property (@(posedge clk_i) disable iff (!rst_n) $rose(
       cfg_o.run
   ) |-> $past(
-      ws_status_i.idle && bus_q.run_request
+      ws_status_i.idle && dec_ws_status_i.idle && bus_q.run_request
   ));
+
+  run_entered_when_swept :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      $rose(cfg_o.run) && decoder_enabled(cfg_o) |-> $past(dec_ws_status_i.swept));
+
+  decoder_swept_in_run :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      cfg_o.run && decoder_enabled(cfg_o) |-> dec_ws_status_i.swept);
 
   loads_only_in_configuration :
   assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -435,12 +543,38 @@ module bz_regfile
       cfg_o.run
   ) && ws_req_o.addr <= ParamLastAddr);
 
+  decoder_loads_only_in_configuration :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      dec_ws_req_o.valid && dec_ws_req_o.write |-> !$past(
+      cfg_o.run
+  ) && dec_ws_req_o.addr <= DecParamLastAddr);
+
   readbacks_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       ws_req_o.valid && !ws_req_o.write |-> ws_req_o.addr <= ParamLastAddr);
 
+  decoder_readbacks_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      dec_ws_req_o.valid && !dec_ws_req_o.write |-> dec_ws_req_o.addr <= DecParamLastAddr);
+
+  one_store_per_request :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(ws_req_o.valid && dec_ws_req_o.valid));
+
+  refused_load_keeps_address :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      write_valid && addr == RegParamData + RegAddrWidth'(1) && !load_start |=> $stable(
+      param_q.addr
+  ));
+
   outstanding_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_n) param_q.outstanding != '1);
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      param_q.outstanding != '1 && param_q.dec_outstanding != '1);
+
+  readback_lands_from_its_store :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      $rose(param_q.readback_valid) && param_q.readback_expected |-> $past(
+      param_q.readback_store == StoreDecoder ? dec_ws_rsp_i.valid : ws_rsp_i.valid
+  ));
 
   latency_refusal_counted :
   assert property (@(posedge clk_i) disable iff (!rst_n)

@@ -47,6 +47,9 @@ module bz_seu_mgr
     count_event[CntLinkResets] = events_i.link_reset;
     count_event[CntTrainingFrames] = events_i.training_frame;
     count_event[CntAccepts] = events_i.accept;
+    count_event[CntDecGoldenCorrected] = events_i.dec_golden_corrected;
+    count_event[CntDecGoldenUncorrectable] = events_i.dec_golden_uncorrectable;
+    count_event[CntDecParityHits] = events_i.dec_parity_hit;
   end
 
   always_comb begin
@@ -66,6 +69,9 @@ module bz_seu_mgr
     sticky_set[StickyLatencyRefused] = events_i.latency_refused;
     sticky_set[StickyDrop] = events_i.dropped_accept;
     sticky_set[StickyLost] = events_i.lost_record;
+    sticky_set[StickyDecGoldenCorrected] = events_i.dec_golden_corrected;
+    sticky_set[StickyDecGoldenUncorrectable] = events_i.dec_golden_uncorrectable;
+    sticky_set[StickyDecParity] = events_i.dec_parity_hit;
   end
 
   // saturating counters, a clear beats an event

@@ -41,6 +41,14 @@ module bz_top
   bz_ws_req_t ws_req;
   bz_ws_rsp_t ws_rsp;
   bz_ws_status_t ws_status;
+  bz_param_wr_t dec_param_wr;
+  bz_param_hit_t dec_param_hit;
+  bz_ws_req_t dec_ws_req;
+  bz_ws_rsp_t dec_ws_rsp;
+  bz_ws_status_t dec_ws_status;
+  bz_dec_latents_t dec_latents;
+  bz_dec_act_t dec_act;
+  bz_dec_rsp_t dec_rsp;
   logic throttle;
   logic training;
   logic [CrossingWidth-1:0] snap_crossing;
@@ -54,6 +62,12 @@ module bz_top
   bz_events_t encoder_events;
   bz_events_t framer_events;
   bz_events_t store_events;
+  bz_events_t decoder_events;
+  // a store sets only its golden, parity and mismatch fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  bz_events_t dec_store_raw_events;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bz_events_t dec_store_events;
   bz_events_t buffer_events;
   bz_events_t readout_events;
   bz_events_t i2c_events;
@@ -97,19 +111,35 @@ module bz_top
 
   // encoder datapath
   bz_encoder u_encoder (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .fe_valid_i  (fe_valid_i),
-      .fe_first_i  (fe_first_i),
-      .fe_data_i   (fe_data_i),
-      .slot_i      (slot),
-      .cfg_i       (cfg),
-      .param_wr_i  (param_wr),
-      .param_hit_o (param_hit),
-      .lb_wr_o     (lb_wr),
-      .lb_meta_wr_o(lb_meta_wr),
-      .trig_req_o  (trig_req),
-      .events_o    (encoder_events)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .fe_valid_i   (fe_valid_i),
+      .fe_first_i   (fe_first_i),
+      .fe_data_i    (fe_data_i),
+      .slot_i       (slot),
+      .cfg_i        (cfg),
+      .param_wr_i   (param_wr),
+      .param_hit_o  (param_hit),
+      .lb_wr_o      (lb_wr),
+      .lb_meta_wr_o (lb_meta_wr),
+      .trig_req_o   (trig_req),
+      .dec_latents_o(dec_latents),
+      .dec_act_o    (dec_act),
+      .dec_rsp_i    (dec_rsp),
+      .events_o     (encoder_events)
+  );
+
+  // decoder beside the scorer
+  bz_decoder u_decoder (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cfg_i      (cfg),
+      .latents_i  (dec_latents),
+      .act_i      (dec_act),
+      .param_wr_i (dec_param_wr),
+      .param_hit_o(dec_param_hit),
+      .rsp_o      (dec_rsp),
+      .events_o   (decoder_events)
   );
 
   bz_trig_framer u_framer (
@@ -126,11 +156,14 @@ module bz_top
       .events_o    (framer_events)
   );
 
-  // parameter store
-  bz_weight_store u_store (
+  // parameter stores, the decoder's sweeping only while the decoder is enabled
+  bz_weight_store #(
+      .EnableReset(1'b1)
+  ) u_store (
       .clk_i      (clk_i),
       .rst_ni     (rst_store_n),
       .cfg_i      (cfg),
+      .enable_i   (1'b1),
       .ws_req_i   (ws_req),
       .ws_rsp_o   (ws_rsp),
       .status_o   (ws_status),
@@ -138,6 +171,31 @@ module bz_top
       .param_wr_o (param_wr),
       .events_o   (store_events)
   );
+
+  bz_weight_store #(
+      .Map   (DecoderMap),
+      .Budget(DecScrubBudget)
+  ) u_dec_store (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_store_n),
+      .cfg_i      (cfg),
+      .enable_i   (decoder_enabled(cfg)),
+      .ws_req_i   (dec_ws_req),
+      .ws_rsp_o   (dec_ws_rsp),
+      .status_o   (dec_ws_status),
+      .param_hit_i(dec_param_hit),
+      .param_wr_o (dec_param_wr),
+      .events_o   (dec_store_raw_events)
+  );
+
+  // the decoder store's golden and parity events have counters of their own
+  always_comb begin
+    dec_store_events = '0;
+    dec_store_events.dec_golden_corrected = dec_store_raw_events.golden_corrected;
+    dec_store_events.dec_golden_uncorrectable = dec_store_raw_events.golden_uncorrectable;
+    dec_store_events.dec_parity_hit = dec_store_raw_events.parity_hit;
+    dec_store_events.tmr_mismatch = dec_store_raw_events.tmr_mismatch;
+  end
 
   // latency buffer and readout
   bz_latency_buffer u_buffer (
@@ -182,29 +240,33 @@ module bz_top
   );
 
   bz_regfile u_regfile (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .reg_req_i        (reg_req),
-      .reg_rsp_o        (reg_rsp),
-      .cfg_o            (cfg),
-      .ws_req_o         (ws_req),
-      .ws_rsp_i         (ws_rsp),
-      .ws_status_i      (ws_status),
-      .locked_i         (slot.locked),
-      .throttle_i       (throttle),
-      .training_i       (training),
-      .snap_crossing_i  (snap_crossing),
-      .snap_period_i    (snap_period),
-      .counters_i       (counters),
-      .sticky_i         (sticky),
-      .clear_counters_o (clear_counters),
-      .sticky_clear_o   (sticky_clear),
-      .events_o         (regfile_events)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .reg_req_i       (reg_req),
+      .reg_rsp_o       (reg_rsp),
+      .cfg_o           (cfg),
+      .ws_req_o        (ws_req),
+      .ws_rsp_i        (ws_rsp),
+      .ws_status_i     (ws_status),
+      .dec_ws_req_o    (dec_ws_req),
+      .dec_ws_rsp_i    (dec_ws_rsp),
+      .dec_ws_status_i (dec_ws_status),
+      .locked_i        (slot.locked),
+      .throttle_i      (throttle),
+      .training_i      (training),
+      .snap_crossing_i (snap_crossing),
+      .snap_period_i   (snap_period),
+      .counters_i      (counters),
+      .sticky_i        (sticky),
+      .clear_counters_o(clear_counters),
+      .sticky_clear_o  (sticky_clear),
+      .events_o        (regfile_events)
   );
 
   // event counters and flags
-  assign events = timing_events | encoder_events | framer_events | store_events |
-                  buffer_events | readout_events | i2c_events | regfile_events | seu_events;
+  assign events = timing_events | encoder_events | decoder_events | framer_events |
+                  store_events | dec_store_events | buffer_events | readout_events | i2c_events |
+                  regfile_events | seu_events;
 
   bz_seu_mgr u_seu (
       .clk_i           (clk_i),
@@ -222,6 +284,7 @@ module bz_top
   // slot grid rebuilt from the ports, on the voted reset of the units
   localparam int unsigned CheckTriggerLatency = 32;
   localparam int unsigned CheckCountWidth = 5;
+  localparam int unsigned CheckDecoderCycles = 15;
 
   logic                           check_rst_n;
   logic                           check_locked;
@@ -297,6 +360,12 @@ module bz_top
 
   a_trig_valid_held :
   assert property (@(posedge clk_i) disable iff (!check_rst_n) trig_valid_o |=> trig_valid_o);
+
+  // the decoder answers every slot in cycle 28, enabled or not, so the encoder never sees a
+  // missing response
+  a_decoder_answers :
+  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+      dec_latents.valid |-> ##CheckDecoderCycles dec_rsp.valid);
 
   // readout handshake
   a_ro_valid_known :

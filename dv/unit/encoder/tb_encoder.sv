@@ -4,6 +4,10 @@ module tb_encoder;
   import bz_pkg::*;
 
   localparam int unsigned RequestCycle = 30;
+  localparam int unsigned LatentsCycle = 13;
+  localparam int unsigned ActCycle = 5;
+  localparam int unsigned DecoderCycles = 15;
+  localparam int unsigned ModeSlots = 24;
   localparam int unsigned MaxCycles = 60000;
   localparam int unsigned FrameSlots = 160;
 
@@ -26,7 +30,16 @@ module tb_encoder;
     int latents[NumLatents];
     bit [NumThresholds-1:0] anomaly;
     int esum;
+    longint score;
+    int act[NumChannels];
   } expect_t;
+
+  // what the decoder stand-in answers for a slot
+  typedef struct {
+    bit [NumThresholds-1:0] recon;
+    bit suspect;
+    bit missing;
+  } answer_t;
 
   logic clk = 1'b0;
   logic [2:0] rst_n = '0;
@@ -63,22 +76,28 @@ module tb_encoder;
   bz_lb_wr_t lb_wr;
   bz_lb_meta_wr_t lb_meta_wr;
   bz_trig_req_t trig_req;
+  bz_dec_latents_t dec_latents;
+  bz_dec_act_t dec_act;
+  bz_dec_rsp_t dec_rsp = '0;
   bz_events_t events;
 
   bz_encoder u_encoder (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .fe_valid_i  (fe_valid),
-      .fe_first_i  (fe_first),
-      .fe_data_i   (fe_data),
-      .slot_i      (slot),
-      .cfg_i       (cfg),
-      .param_wr_i  (param_wr),
-      .param_hit_o (param_hit),
-      .lb_wr_o     (lb_wr),
-      .lb_meta_wr_o(lb_meta_wr),
-      .trig_req_o  (trig_req),
-      .events_o    (events)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .fe_valid_i   (fe_valid),
+      .fe_first_i   (fe_first),
+      .fe_data_i    (fe_data),
+      .slot_i       (slot),
+      .cfg_i        (cfg),
+      .param_wr_i   (param_wr),
+      .param_hit_o  (param_hit),
+      .lb_wr_o      (lb_wr),
+      .lb_meta_wr_o (lb_meta_wr),
+      .trig_req_o   (trig_req),
+      .dec_latents_o(dec_latents),
+      .dec_act_o    (dec_act),
+      .dec_rsp_i    (dec_rsp),
+      .events_o     (events)
   );
 
   // reference parameters
@@ -122,6 +141,7 @@ module tb_encoder;
       if (energy < zs_threshold[c]) energy = 0;
       energy_sum += energy;
       act[c] = clamp(round_shift(energy * scale, cfg.act_shift), 0, 255);
+      result.act[c] = int'(act[c]);
     end
 
     for (int f = 0; f < NumFilters; f++) begin
@@ -154,8 +174,29 @@ module tb_encoder;
       score += inv_var[k] * (result.latents[k] - mean[k]) * (result.latents[k] - mean[k]);
     end
     for (int t = 0; t < NumThresholds; t++) result.anomaly[t] = score > threshold[t];
+    result.score = score;
     result.esum = int'(clamp(energy_sum >> cfg.esum_shift, 0, 1023));
     return result;
+  endfunction
+
+  // anomaly bit t from the distance bit and the reconstruction bit by the mode table
+  function automatic bit [NumThresholds-1:0] mode_bits(input bit [2*NumThresholds-1:0] mode,
+                                                       input bit [NumThresholds-1:0] distance,
+                                                       input bit [NumThresholds-1:0] recon);
+    bit [NumThresholds-1:0] bits;
+    for (int t = 0; t < NumThresholds; t++) begin
+      case (mode[2*t+:2])
+        2'd0: bits[t] = distance[t];
+        2'd1: bits[t] = recon[t];
+        2'd2: bits[t] = distance[t] | recon[t];
+        default: bits[t] = distance[t] & recon[t];
+      endcase
+    end
+    return bits;
+  endfunction
+
+  function automatic bit decoder_on(input bit [2*NumThresholds-1:0] mode);
+    return mode != '0;
   endfunction
 
   // parameter load, one word per cycle
@@ -164,7 +205,7 @@ module tb_encoder;
     param_wr.valid  = 1'b1;
     param_wr.addr   = ParamAddrWidth'(addr);
     param_wr.data   = ParamDataWidth'(value);
-    param_wr.parity = param_parity(ParamAddrWidth'(addr), ParamDataWidth'(value)) ^ bad;
+    param_wr.parity = map_parity(EncoderMap, ParamAddrWidth'(addr), ParamDataWidth'(value)) ^ bad;
     @(negedge clk);
     param_wr = '0;
   endtask
@@ -228,6 +269,65 @@ module tb_encoder;
     end
   end
 
+  // Decoder stand-in. Every latents word is answered 15 cycles later with recon bits and a
+  // suspect bit drawn for the slot, or not at all when a missing answer is drawn.
+  answer_t answers[int];
+  int unsigned response_due[$];
+  int response_slot[$];
+  int unsigned decoder_suspect_percent = 0;
+  int unsigned decoder_missing_percent = 0;
+  logic [NumLatents-1:0][LatentWidth-1:0] latents_seen[int];
+  int act_seen[int][NumChannels];
+  int unsigned act_words_seen[int];
+
+  function automatic int slot_of(input int unsigned at, input int unsigned offset);
+    return (int'(at) - lock_cycle - int'(WordsPerFrame) + 1 - int'(offset)) / int'(WordsPerFrame);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n == 3'b111 && lock_cycle >= 0 && dec_latents.valid) begin
+      answer_t answer;
+      int slot_number;
+      slot_number = slot_of(cycle, LatentsCycle);
+      check((int'(cycle) - lock_cycle - 3 - int'(LatentsCycle)) % int'(WordsPerFrame) == 0,
+            $sformatf("decoder latents in cycle %0d, off the slot grid", cycle));
+      answer.recon = NumThresholds'($urandom);
+      answer.suspect = $urandom_range(99) < decoder_suspect_percent;
+      answer.missing = $urandom_range(99) < decoder_missing_percent;
+      answers[slot_number] = answer;
+      latents_seen[slot_number] = dec_latents.latents;
+      response_due.push_back(cycle + DecoderCycles);
+      response_slot.push_back(slot_number);
+    end
+    if (rst_n == 3'b111 && lock_cycle >= 0 && dec_act.valid) begin
+      int slot_number;
+      int q;
+      q = int'(dec_act.quarter);
+      slot_number = slot_of(cycle, ActCycle - 3 + q);
+      check((int'(cycle) - lock_cycle - int'(ActCycle) - q) % int'(WordsPerFrame) == 0,
+            $sformatf("decoder activations of quarter %0d in cycle %0d", q, cycle));
+      for (int l = 0; l < LanesPerWord; l++) begin
+        act_seen[slot_number][LanesPerWord*q+l] = int'(dec_act.act[l]);
+      end
+      if (act_words_seen.exists(slot_number)) act_words_seen[slot_number]++;
+      else act_words_seen[slot_number] = 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    dec_rsp = '0;
+    if (response_due.size() > 0 && response_due[0] == cycle) begin
+      int slot_number;
+      void'(response_due.pop_front());
+      slot_number = response_slot.pop_front();
+      if (!answers[slot_number].missing) begin
+        dec_rsp.valid = 1'b1;
+        dec_rsp.recon = answers[slot_number].recon;
+        dec_rsp.suspect = answers[slot_number].suspect;
+      end
+    end
+  end
+
   // expected requests, and the cycles with the run flag low
   expect_t expected[$];
   int run_low_cycles[$];
@@ -238,6 +338,17 @@ module tb_encoder;
   int bad_word_to = -1;
   int align_upset = -1;
   int esum_upset = -1;
+  int pair_upset = -1;
+  int anomaly_upset = -1;
+  int first_mode_slot = -1;
+  int unsigned suspect_before_modes = 0;
+  int unsigned decoder_flagged = 0;
+  int unsigned decoder_ignored = 0;
+  int unsigned recon_decided = 0;
+  longint scores_seen[$];
+  int unsigned compared_in_modes = 0;
+  int unsigned distance_set[NumThresholds] = '{default: 0};
+  int unsigned modes_compared[int];
   int unsigned tmr_upsets = 0;
 
   // one slot of input words, with the framing faults the grid must catch
@@ -289,7 +400,10 @@ module tb_encoder;
         int unsigned word3;
         bit suspect;
         bit suspect_known;
+        bit [NumThresholds-1:0] expected_anomaly;
         item  = expected.pop_front();
+        // thresholds change only with the run flag low, so a slot that sees the change is suspect
+        for (int t = 0; t < NumThresholds; t++) item.anomaly[t] = item.score > threshold[t];
         word3 = lock_cycle + WordsPerFrame * item.slot + WordsPerFrame - 1;
         check(cycle == word3 + RequestCycle, $sformatf(
               "slot %0d request in cycle %0d after word 3, expected %0d",
@@ -312,6 +426,18 @@ module tb_encoder;
         // an upset in an alignment entry is seen by the next read of that entry
         if (align_upset >= 0 && cycle >= align_upset && cycle <= align_upset + 11) suspect = 1'b1;
         if (esum_upset >= 0 && esum_upset > word3 + 6 && esum_upset <= word3 + 13) suspect = 1'b1;
+        if (pair_upset >= 0 && cycle == pair_upset + 1) suspect = 1'b1;
+        if (anomaly_upset >= 0 && cycle == anomaly_upset) suspect = 1'b1;
+
+        // the decoder's verdict counts only while it is enabled
+        if (answers[item.slot].suspect || answers[item.slot].missing) begin
+          if (!decoder_on(cfg.anomaly_mode)) begin
+            decoder_ignored++;
+          end else begin
+            if (!suspect) decoder_flagged++;
+            suspect = 1'b1;
+          end
+        end
         if (bad_word_from >= 0) begin
           int first_use;
           int last_use;
@@ -329,10 +455,14 @@ module tb_encoder;
           check(trig_req.suspect == suspect, $sformatf(
                 "slot %0d suspect %0b, expected %0b", item.slot, trig_req.suspect, suspect));
         end
-        if (trig_req.suspect) suspect_seen++;
+        if (trig_req.suspect) begin
+          suspect_seen++;
+          if (first_mode_slot < 0 || int'(item.slot) < first_mode_slot) suspect_before_modes++;
+        end
 
         if (item.present && !trig_req.suspect) begin
           present_checked++;
+          scores_seen.push_back(item.score);
           for (int k = 0; k < NumLatents; k++) begin
             logic signed [LatentWidth-1:0] latent;
             latent = trig_req.latents[LatentWidth*k+:LatentWidth];
@@ -340,8 +470,30 @@ module tb_encoder;
                   "slot %0d latent %0d is %0d, expected %0d", item.slot, k, latent, item.latents[k]
                   ));
           end
-          check(trig_req.anomaly == item.anomaly, $sformatf(
-                "slot %0d anomaly %b, expected %b", item.slot, trig_req.anomaly, item.anomaly));
+          expected_anomaly = mode_bits(cfg.anomaly_mode, item.anomaly, answers[item.slot].recon);
+          if (expected_anomaly != item.anomaly) recon_decided++;
+          if (first_mode_slot >= 0 && int'(item.slot) >= first_mode_slot) begin
+            compared_in_modes++;
+            for (int t = 0; t < NumThresholds; t++) distance_set[t] += item.anomaly[t];
+          end
+          if (!modes_compared.exists(int'(cfg.anomaly_mode))) begin
+            modes_compared[int'(cfg.anomaly_mode)] = 0;
+          end
+          modes_compared[int'(cfg.anomaly_mode)]++;
+          check(trig_req.anomaly == expected_anomaly, $sformatf(
+                "slot %0d mode %b anomaly %b, expected %b (distance %b, recon %b)", item.slot,
+                cfg.anomaly_mode, trig_req.anomaly, expected_anomaly, item.anomaly,
+                answers[item.slot].recon));
+          check(latents_seen[item.slot] == trig_req.latents, $sformatf(
+                "slot %0d decoder latents differ from the request's", item.slot));
+          check(act_words_seen[item.slot] == WordsPerFrame, $sformatf(
+                "slot %0d has %0d activation words for the decoder", item.slot,
+                act_words_seen[item.slot]));
+          for (int c = 0; c < NumChannels; c++) begin
+            check(act_seen[item.slot][c] == item.act[c], $sformatf(
+                  "slot %0d decoder activation %0d is %0d, expected %0d", item.slot, c,
+                  act_seen[item.slot][c], item.act[c]));
+          end
           check(int'(trig_req.esum) == item.esum, $sformatf(
                 "slot %0d esum %0d, expected %0d", item.slot, trig_req.esum, item.esum));
         end
@@ -382,6 +534,8 @@ module tb_encoder;
     int n;
 
     void'($urandom(32'h0e9c_0de5));
+    decoder_suspect_percent = 10;
+    decoder_missing_percent = 5;
     cfg = '0;
     cfg.act_shift = 12;
     cfg.conv_shift = 6;
@@ -429,7 +583,7 @@ module tb_encoder;
         param_wr.valid  = 1'b1;
         param_wr.addr   = ParamAddrWidth'(bad_word);
         param_wr.data   = ParamDataWidth'(dense_weight[k][n]);
-        param_wr.parity = !param_parity(param_wr.addr, param_wr.data);
+        param_wr.parity = !map_parity(EncoderMap, param_wr.addr, param_wr.data);
         bad_word_from   = cycle + ParamWriteDelay;
         @(negedge clk);
         param_wr = '0;
@@ -437,7 +591,7 @@ module tb_encoder;
         param_wr.valid = 1'b1;
         param_wr.addr = ParamAddrWidth'(bad_word);
         param_wr.data = ParamDataWidth'(dense_weight[k][n]);
-        param_wr.parity = param_parity(param_wr.addr, param_wr.data);
+        param_wr.parity = map_parity(EncoderMap, param_wr.addr, param_wr.data);
         bad_word_to = cycle + ParamWriteDelay;
         @(negedge clk);
         param_wr = '0;
@@ -498,6 +652,47 @@ module tb_encoder;
     join_none
     for (int s = 0; s < 16; s++) send_slot(SlotFrame, random_frame(50));
 
+    // anomaly modes, every field value on both bits, each set with the run flag low for a cycle
+    first_mode_slot = (cycle - lock_cycle) / WordsPerFrame + 1;
+    fork
+      begin
+        bit [2*NumThresholds-1:0] modes[5];
+        modes = '{4'b0100, 4'b1110, 4'b1011, 4'b0001, 4'b0000};
+        foreach (modes[i]) begin
+          repeat (3) @(negedge clk);
+          cfg.run = 1'b0;
+          cfg.anomaly_mode = modes[i];
+          // thresholds moved into the score range, so that distance bits take both values
+          if (i == 0) begin
+            scores_seen.sort();
+            threshold[0] = scores_seen[scores_seen.size()/2];
+            threshold[1] = scores_seen[scores_seen.size()*3/4];
+            for (int t = 0; t < NumThresholds; t++) begin
+              write_word(ParamScoreThrBase + 2 * t, int'(threshold[t] & 16'hFFFF));
+              write_word(ParamScoreThrBase + 2 * t + 1, int'(threshold[t] >> 16));
+            end
+          end
+          @(negedge clk);
+          cfg.run = 1'b1;
+          repeat (WordsPerFrame * ModeSlots - 4 - ((i == 0) ? 8 : 0)) @(negedge clk);
+        end
+      end
+      begin
+        // one upset in each anomaly register, in the cycle that reads it
+        repeat (WordsPerFrame * ModeSlots + 50) @(negedge clk);
+        while (slot.phase != PhaseWidth'(0)) @(negedge clk);
+        u_encoder.u_pair.data_q[0] ^= 1'b1;
+        pair_upset = cycle;
+        repeat (WordsPerFrame * ModeSlots) @(negedge clk);
+        while (slot.phase != PhaseWidth'(1)) @(negedge clk);
+        u_encoder.u_anomaly.data_q[1] ^= 1'b1;
+        anomaly_upset = cycle;
+        $display("upsets: pair register in cycle %0d, anomaly register in cycle %0d", pair_upset,
+                 anomaly_upset);
+      end
+    join_none
+    for (int s = 0; s < 5 * ModeSlots + 2; s++) send_slot(SlotFrame, random_frame(50));
+
     // the input stops, and the slots go on without frames
     for (int s = 0; s < 12; s++) send_slot(SlotEmpty, random_frame(0));
     fe_valid = 1'b0;
@@ -505,13 +700,32 @@ module tb_encoder;
 
     check(expected.size() == 0, $sformatf("%0d slots without a request", expected.size()));
     check(present_checked > 150, $sformatf("only %0d frames compared", present_checked));
-    check(suspect_seen >= 36 && suspect_seen < 80, $sformatf("%0d suspect slots", suspect_seen));
+    check(suspect_before_modes >= 36 && suspect_before_modes < 80, $sformatf(
+          "%0d suspect slots before the mode changes", suspect_before_modes));
+    check(decoder_flagged >= 10, $sformatf(
+          "%0d slots flagged by the decoder alone", decoder_flagged));
+    check(decoder_ignored >= 20, $sformatf("%0d decoder verdicts ignored", decoder_ignored));
+    check(recon_decided >= 20, $sformatf("%0d frames decided by a recon bit", recon_decided));
+    for (int t = 0; t < NumThresholds; t++) begin
+      check(distance_set[t] >= 10 && distance_set[t] + 10 <= compared_in_modes, $sformatf(
+            "distance bit %0d set in %0d of %0d frames", t, distance_set[t], compared_in_modes));
+    end
+    check(modes_compared.num() == 5, $sformatf("%0d modes compared", modes_compared.num()));
+    foreach (modes_compared[m]) begin
+      check(modes_compared[m] >= 8, $sformatf("%0d frames compared in mode %b", modes_compared[m],
+                                              m));
+    end
+    check(pair_upset >= 0 && anomaly_upset >= 0, "anomaly register upsets not made");
     check(hits_of_bad_word >= 8, $sformatf("%0d reports of the bad word", hits_of_bad_word));
     check(hits_of_other_words == 0, $sformatf("%0d reports of good words", hits_of_other_words));
     check(tmr_upsets == 9, $sformatf("%0d copy upsets made", tmr_upsets));
     $display("lock in cycle %0d", lock_cycle);
     $display("requests %0d, frames compared %0d, suspect %0d, checks %0d, errors %0d", requests,
              present_checked, suspect_seen, checks, errors);
+    $display("decoder: flagged %0d, ignored %0d, frames decided by a recon bit %0d",
+             decoder_flagged, decoder_ignored, recon_decided);
+    $display("frames compared in the mode changes %0d, distance bits set in %0d and %0d",
+             compared_in_modes, distance_set[0], distance_set[1]);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;

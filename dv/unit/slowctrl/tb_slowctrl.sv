@@ -9,6 +9,10 @@ module tb_slowctrl;
   localparam logic [2:0] Strap = 3'b101;
   localparam logic [6:0] TargetAddr = {I2cAddrBase, Strap};
   localparam int unsigned ParamLast = ParamWords - 1;
+  localparam int unsigned DecBase = 4096;
+  localparam int unsigned DecLast = DecBase + DecParamWords - 1;
+  // longer than the store's round, so that a pending request can be read during the sweep
+  localparam int unsigned SweepCycles = 20000;
   localparam int unsigned CounterMax = (1 << CounterWidth) - 1;
   localparam bz_cfg_t CfgReset = '{
       run: 1'b0,
@@ -19,7 +23,10 @@ module tb_slowctrl;
       esum_shift: 4'd12,
       align_len: 8'd4,
       prbs_len: 16'd16,
-      period_len: 12'hFFF
+      period_len: 12'hFFF,
+      anomaly_mode: '0,
+      dec_dense_shift: 5'd6,
+      dec_conv_shift: 5'd8
   };
   localparam int unsigned Rates[3] = '{100, 400, 1000};
   localparam logic [6:0] OtherAddrs[5] = '{7'h48, 7'h4C, 7'h4F, 7'h50, 7'h2D};
@@ -96,6 +103,9 @@ module tb_slowctrl;
   bz_ws_req_t ws_req;
   bz_ws_rsp_t ws_rsp;
   bz_ws_status_t ws_status;
+  bz_ws_req_t dec_ws_req;
+  bz_ws_rsp_t dec_ws_rsp;
+  bz_ws_status_t dec_ws_status;
   logic locked = 1'b0;
   logic throttle = 1'b0;
   logic training = 1'b0;
@@ -134,6 +144,9 @@ module tb_slowctrl;
       .ws_req_o(ws_req),
       .ws_rsp_i(ws_rsp),
       .ws_status_i(ws_status),
+      .dec_ws_req_o(dec_ws_req),
+      .dec_ws_rsp_i(dec_ws_rsp),
+      .dec_ws_status_i(dec_ws_status),
       .locked_i(locked),
       .throttle_i(throttle),
       .training_i(training),
@@ -157,8 +170,10 @@ module tb_slowctrl;
       .events_o(seu_events)
   );
 
-  // weight store responder
+  // Weight store stand-ins. Each answers its readbacks in order after a delay of its own, so
+  // that a slow store can answer an old readback after the other store has answered a newer one.
   typedef struct {
+    bit decoder;
     int unsigned addr;
     logic [ParamDataWidth-1:0] data;
   } load_t;
@@ -170,19 +185,50 @@ module tb_slowctrl;
 
   logic [ParamDataWidth-1:0] golden[GoldenWords];
   bit golden_bad[GoldenWords];
+  logic [ParamDataWidth-1:0] dec_golden[GoldenWords];
+  bit dec_golden_bad[GoldenWords];
   load_t loads_seen[$];
   readback_t readbacks[$];
+  readback_t dec_readbacks[$];
   longint unsigned busy_until = 0;
+  longint unsigned dec_busy_until = 0;
   longint unsigned last_due = 0;
+  longint unsigned dec_last_due = 0;
+  int unsigned readback_min = 0;
+  int unsigned readback_delay = 58;
+  int unsigned dec_readback_min = 0;
+  int unsigned dec_readback_delay = 40;
   bit store_hold_busy = 1'b0;
+  bit dec_store_hold_busy = 1'b0;
   bit store_bad_valid = 1'b0;
   logic [ParamAddrWidth-1:0] store_bad_addr = '0;
+  bit dec_store_bad_valid = 1'b0;
+  logic [ParamAddrWidth-1:0] dec_store_bad_addr = '0;
   int unsigned readback_requests = 0;
+  int unsigned dec_readback_requests = 0;
+  bit dec_swept = 1'b0;
+  longint unsigned dec_enabled_at = 0;
 
   always_comb begin
+    ws_status = '0;
     ws_status.idle = !store_hold_busy && (cycle >= busy_until);
     ws_status.bad_valid = store_bad_valid;
     ws_status.bad_addr = store_bad_addr;
+    dec_ws_status = '0;
+    dec_ws_status.idle = !dec_store_hold_busy && (cycle >= dec_busy_until);
+    dec_ws_status.swept = dec_swept;
+    dec_ws_status.bad_valid = dec_store_bad_valid;
+    dec_ws_status.bad_addr = dec_store_bad_addr;
+  end
+
+  // the decoder's store sweeps its words once the decoder is enabled
+  always @(posedge clk) begin
+    if (cfg.anomaly_mode == '0) begin
+      dec_swept <= 1'b0;
+      dec_enabled_at <= cycle + 1;
+    end else if (cycle >= dec_enabled_at + SweepCycles) begin
+      dec_swept <= 1'b1;
+    end
   end
 
   always @(posedge clk or negedge rst_n[0]) begin
@@ -203,14 +249,48 @@ module tb_slowctrl;
         if (ws_req.write) begin
           golden[ws_req.addr] = ws_req.data;
           golden_bad[ws_req.addr] = 1'b0;
-          loads_seen.push_back('{addr: ws_req.addr, data: ws_req.data});
+          loads_seen.push_back('{decoder: 1'b0, addr: ws_req.addr, data: ws_req.data});
           busy_until = cycle + 20;
         end else begin
-          automatic longint unsigned due = cycle + 2 + $urandom_range(0, 58);
+          automatic longint unsigned due = cycle + 2 + readback_min +
+              $urandom_range(0, readback_delay);
           if (due <= last_due) due = last_due + 1;
           last_due = due;
           readbacks.push_back('{due: due, addr: ws_req.addr});
           readback_requests++;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n[0]) begin
+    if (!rst_n[0]) begin
+      dec_ws_rsp <= '0;
+      dec_readbacks.delete();
+    end else begin
+      dec_ws_rsp <= '0;
+      if (dec_readbacks.size() > 0 && dec_readbacks[0].due <= cycle) begin
+        automatic readback_t rb = dec_readbacks.pop_front();
+        dec_ws_rsp.valid <= 1'b1;
+        dec_ws_rsp.uncorrectable <= dec_golden_bad[rb.addr];
+        dec_ws_rsp.data <= dec_golden[rb.addr];
+      end
+      if (dec_ws_req.valid) begin
+        check(dec_ws_req.addr < ParamAddrWidth'(DecParamWords), $sformatf(
+              "decoder store request for address %0d", dec_ws_req.addr));
+        check(!ws_req.valid, "requests to both stores in one cycle");
+        if (dec_ws_req.write) begin
+          dec_golden[dec_ws_req.addr] = dec_ws_req.data;
+          dec_golden_bad[dec_ws_req.addr] = 1'b0;
+          loads_seen.push_back('{decoder: 1'b1, addr: dec_ws_req.addr, data: dec_ws_req.data});
+          dec_busy_until = cycle + 20;
+        end else begin
+          automatic longint unsigned due = cycle + 2 + dec_readback_min +
+              $urandom_range(0, dec_readback_delay);
+          if (due <= dec_last_due) due = dec_last_due + 1;
+          dec_last_due = due;
+          dec_readbacks.push_back('{due: due, addr: dec_ws_req.addr});
+          dec_readback_requests++;
         end
       end
     end
@@ -228,7 +308,10 @@ module tb_slowctrl;
     logic [7:0] align_len;
     logic [15:0] prbs_len;
     logic [11:0] period_len;
-    logic [11:0] param_addr;
+    logic [3:0] anomaly_mode;
+    logic [4:0] dec_dense_shift;
+    logic [4:0] dec_conv_shift;
+    logic [12:0] param_addr;
     logic [15:0] readback;
     bit readback_uncorrectable;
     bit readback_valid;
@@ -242,6 +325,8 @@ module tb_slowctrl;
   model_t model;
   logic [ParamDataWidth-1:0] golden_expect[GoldenWords];
   bit golden_bad_expect[GoldenWords];
+  logic [ParamDataWidth-1:0] dec_golden_expect[GoldenWords];
+  bit dec_golden_bad_expect[GoldenWords];
   load_t loads_expected[$];
 
   function automatic void model_reset();
@@ -255,6 +340,9 @@ module tb_slowctrl;
     model.align_len = 4;
     model.prbs_len = 16;
     model.period_len = 12'hFFF;
+    model.anomaly_mode = 0;
+    model.dec_dense_shift = 6;
+    model.dec_conv_shift = 8;
     model.param_addr = 0;
     model.readback = 0;
     model.readback_uncorrectable = 0;
@@ -276,13 +364,32 @@ module tb_slowctrl;
     if (latency) model.sticky[11] = 1'b1;
   endfunction
 
+  // encoder words at 0 to 2372, decoder words at 4096 to 6348
+  function automatic bit model_encoder_word(input int unsigned addr);
+    return addr <= ParamLast;
+  endfunction
+
+  function automatic bit model_decoder_word(input int unsigned addr);
+    return addr >= DecBase && addr <= DecLast;
+  endfunction
+
+  function automatic bit model_decoder_on();
+    return model.anomaly_mode != 0;
+  endfunction
+
+  function automatic bit model_run_ready();
+    return ws_status.idle && dec_ws_status.idle && (!model_decoder_on() || dec_swept);
+  endfunction
+
   function automatic void model_readback();
-    if (model.param_addr <= ParamLast) begin
+    model.readback = 0;
+    model.readback_uncorrectable = 0;
+    if (model_encoder_word(model.param_addr)) begin
       model.readback = golden_expect[model.param_addr];
       model.readback_uncorrectable = golden_bad_expect[model.param_addr];
-    end else begin
-      model.readback = 0;
-      model.readback_uncorrectable = 0;
+    end else if (model_decoder_word(model.param_addr)) begin
+      model.readback = dec_golden_expect[model.param_addr-DecBase];
+      model.readback_uncorrectable = dec_golden_bad_expect[model.param_addr-DecBase];
     end
     model.readback_valid = 1'b1;
   endfunction
@@ -301,6 +408,7 @@ module tb_slowctrl;
       8'h1A:   return {store_bad_valid, 3'b000, store_bad_addr};
       8'h1C:   return 16'(snap_crossing);
       8'h1E:   return snap_period;
+      8'h50:   return dec_store_bad_valid ? 16'h8000 | 16'(DecBase + dec_store_bad_addr) : 16'h0000;
       default: return 16'hxxxx;
     endcase
   endfunction
@@ -308,7 +416,7 @@ module tb_slowctrl;
   function automatic bit model_is_wide(input logic [7:0] addr);
     logic [7:0] base = {addr[7:1], 1'b0};
     if (base >= 8'h20 && base < 8'h20 + 2 * NumCounters) return 1;
-    return base inside {8'h0E, 8'h10, 8'h14, 8'h16, 8'h1A, 8'h1C, 8'h1E};
+    return base inside {8'h0E, 8'h10, 8'h14, 8'h16, 8'h1A, 8'h1C, 8'h1E, 8'h50};
   endfunction
 
   function automatic logic [7:0] model_read(input logic [7:0] addr);
@@ -329,12 +437,13 @@ module tb_slowctrl;
     end
     case (addr)
       8'h00: value = 8'hB2;
-      8'h01: value = 8'h01;
+      8'h01: value = 8'h02;
       8'h02: value = {7'b0, model.run_request};
       8'h03:
       value = {
-        2'b00,
-        !ws_status.idle,
+        model_decoder_on() && dec_swept,
+        model_decoder_on(),
+        !(ws_status.idle && dec_ws_status.idle),
         training,
         throttle,
         model.run_request && !model.run,
@@ -342,13 +451,17 @@ module tb_slowctrl;
         locked
       };
       8'h04: value = model.sticky[7:0];
-      8'h05: value = {2'b00, model.sticky[13:8]};
+      8'h05: value = model.sticky[15:8];
+      8'h06: value = {4'b0, model.anomaly_mode};
+      8'h07: value = {7'b0, model.sticky[16]};
       8'h08: value = model.latency;
       8'h09: value = {3'b0, model.act_shift};
       8'h0A: value = {3'b0, model.conv_shift};
       8'h0B: value = {3'b0, model.dense_shift};
       8'h0C: value = {4'b0, model.esum_shift};
       8'h0D: value = model.align_len;
+      8'h12: value = {3'b0, model.dec_dense_shift};
+      8'h13: value = {3'b0, model.dec_conv_shift};
       8'h18: value = {6'b0, model.readback_valid, model.readback_uncorrectable};
       default: value = 0;
     endcase
@@ -360,40 +473,51 @@ module tb_slowctrl;
       8'h02: begin
         model.run_request = data[0];
         if (!data[0]) model.run = 0;
-        else if (ws_status.idle) model.run = 1;
+        else if (model_run_ready()) model.run = 1;
       end
       8'h04: model.sticky[7:0] &= ~data;
-      8'h05: model.sticky[13:8] &= ~data[5:0];
+      8'h05: model.sticky[15:8] &= ~data;
+      8'h07: model.sticky[16] &= ~data[0];
       8'h08: begin
         if (data < LatencyMin || data > LatencyMax) model_refuse(1);
         else if (model.run) model_refuse(0);
         else model.latency = data;
       end
-      8'h09, 8'h0A, 8'h0B, 8'h0C, 8'h0D, 8'h0F, 8'h11: begin
+      8'h06, 8'h09, 8'h0A, 8'h0B, 8'h0C, 8'h0D, 8'h0F, 8'h11, 8'h12, 8'h13: begin
         if (model.run) begin
           model_refuse(0);
         end else begin
           case (addr)
+            8'h06:   model.anomaly_mode = data[3:0];
             8'h09:   model.act_shift = data[4:0];
             8'h0A:   model.conv_shift = data[4:0];
             8'h0B:   model.dense_shift = data[4:0];
             8'h0C:   model.esum_shift = data[3:0];
             8'h0D:   model.align_len = data;
             8'h0F:   model.prbs_len = {data, model.staging};
+            8'h12:   model.dec_dense_shift = data[4:0];
+            8'h13:   model.dec_conv_shift = data[4:0];
             default: model.period_len = {data[3:0], model.staging};
           endcase
         end
       end
       8'h0E, 8'h10, 8'h14, 8'h16: model.staging = data;
       8'h15: begin
-        model.param_addr = {data[3:0], model.staging};
+        model.param_addr = {data[4:0], model.staging};
         model_readback();
       end
       8'h17: begin
-        if (!model.run && model.param_addr <= ParamLast) begin
-          loads_expected.push_back('{addr: model.param_addr, data: {data, model.staging}});
+        if (!model.run && model_encoder_word(model.param_addr)) begin
+          loads_expected.push_back('{decoder: 1'b0, addr: model.param_addr,
+                                     data: {data, model.staging}});
           golden_expect[model.param_addr] = {data, model.staging};
           golden_bad_expect[model.param_addr] = 1'b0;
+          model.param_addr++;
+        end else if (!model.run && model_decoder_word(model.param_addr)) begin
+          loads_expected.push_back('{decoder: 1'b1, addr: model.param_addr - DecBase,
+                                     data: {data, model.staging}});
+          dec_golden_expect[model.param_addr-DecBase] = {data, model.staging};
+          dec_golden_bad_expect[model.param_addr-DecBase] = 1'b0;
           model.param_addr++;
         end else begin
           model_refuse(0);
@@ -405,7 +529,30 @@ module tb_slowctrl;
 
   // events injected by the testbench, mirrored into the model
   function automatic void model_events(input bz_events_t e, input bit count);
-    logic [NumCounters-1:0] bits = e[NumCounters-1:0];
+    logic [NumCounters-1:0] bits;
+    bits = '0;
+    bits[0] = e.tmr_mismatch;
+    bits[1] = e.golden_corrected;
+    bits[2] = e.golden_uncorrectable;
+    bits[3] = e.buffer_corrected;
+    bits[4] = e.buffer_uncorrectable;
+    bits[5] = e.parity_hit;
+    bits[6] = e.suspect_frame;
+    bits[7] = e.fc_corrected;
+    bits[8] = e.fc_uncorrectable;
+    bits[9] = e.fc_unassigned;
+    bits[10] = e.fc_replaced;
+    bits[11] = e.fc_prelock;
+    bits[12] = e.framing_error;
+    bits[13] = e.refused_write;
+    bits[14] = e.dropped_accept;
+    bits[15] = e.lost_record;
+    bits[16] = e.link_reset;
+    bits[17] = e.training_frame;
+    bits[18] = e.accept;
+    bits[19] = e.dec_golden_corrected;
+    bits[20] = e.dec_golden_uncorrectable;
+    bits[21] = e.dec_parity_hit;
     if (count) for (int i = 0; i < NumCounters; i++) if (bits[i]) model_count(i);
     model.sticky[0] |= e.tmr_mismatch;
     model.sticky[1] |= e.golden_corrected;
@@ -421,6 +568,9 @@ module tb_slowctrl;
     model.sticky[11] |= e.latency_refused;
     model.sticky[12] |= e.dropped_accept;
     model.sticky[13] |= e.lost_record;
+    model.sticky[14] |= e.dec_golden_corrected;
+    model.sticky[15] |= e.dec_golden_uncorrectable;
+    model.sticky[16] |= e.dec_parity_hit;
   endfunction
 
   task automatic pulse_events(input bz_events_t e, input int unsigned n);
@@ -621,9 +771,10 @@ module tb_slowctrl;
     while (loads_seen.size() > 0 && loads_expected.size() > 0) begin
       automatic load_t seen = loads_seen.pop_front();
       automatic load_t expected = loads_expected.pop_front();
-      check(seen.addr == expected.addr && seen.data == expected.data, $sformatf(
-            "load %0d:%04h, expected %0d:%04h", seen.addr, seen.data, expected.addr, expected.data
-            ));
+      check(seen.decoder == expected.decoder && seen.addr == expected.addr &&
+              seen.data == expected.data, $sformatf(
+            "load %0d:%0d:%04h, expected %0d:%0d:%04h", seen.decoder, seen.addr, seen.data,
+            expected.decoder, expected.addr, expected.data));
     end
     loads_seen.delete();
     loads_expected.delete();
@@ -631,7 +782,7 @@ module tb_slowctrl;
 
   task automatic check_all_registers();
     reg_read(8'h00, 22);
-    reg_read(8'h18, 8'h46 - 8'h18);
+    reg_read(8'h18, 8'h52 - 8'h18);
   endtask
 
   // every writable register with random legal values, then read back
@@ -651,7 +802,7 @@ module tb_slowctrl;
       8'($urandom),
       8'($urandom),
       8'($urandom_range(0, 255)),
-      8'($urandom_range(0, 9))
+      8'($urandom_range(0, 31))
     };
     reg_write(8'h08, data);
     check_all_registers();
@@ -666,6 +817,17 @@ module tb_slowctrl;
     @(posedge clk);
     #1 rst_n = '1;
   endtask
+
+  // drops the store's busy hold in the cycle that an ANOMALY_MODE write reaches the registers
+  bit release_on_mode_write = 1'b0;
+
+  always @(negedge clk) begin
+    if (release_on_mode_write && reg_req.valid && reg_req.write && reg_req.addr == RegAnomalyMode)
+    begin
+      store_hold_busy = 1'b0;
+      release_on_mode_write = 1'b0;
+    end
+  end
 
   // checks beside the transfers
   always @(posedge clk) begin
@@ -743,8 +905,16 @@ module tb_slowctrl;
     golden_bad[100]  = 1'b1;
     golden_bad[2372] = 1'b1;
     for (int i = 0; i < GoldenWords; i++) begin
+      dec_golden[i] = 16'($urandom);
+      dec_golden_bad[i] = 1'b0;
+    end
+    dec_golden_bad[7] = 1'b1;
+    dec_golden_bad[DecParamWords-1] = 1'b1;
+    for (int i = 0; i < GoldenWords; i++) begin
       golden_expect[i] = golden[i];
       golden_bad_expect[i] = golden_bad[i];
+      dec_golden_expect[i] = dec_golden[i];
+      dec_golden_bad_expect[i] = dec_golden_bad[i];
     end
     model_reset();
     set_rate(1000);
@@ -755,6 +925,8 @@ module tb_slowctrl;
     snap_period = 16'hBEEF;
     store_bad_valid = 1'b1;
     store_bad_addr = 12'd100;
+    dec_store_bad_valid = 1'b0;
+    dec_store_bad_addr = 12'd2047;
 
     // start in the first cycle after reset
     $display("test: start right after reset");
@@ -792,7 +964,13 @@ module tb_slowctrl;
       reg_write(8'h00, {8'h11, 8'h22, 8'h00, 8'h33, 8'h00, 8'h00, 8'h44, 8'h55});
       reg_write(8'h18, {8'h01, 8'h02, 8'h03, 8'h04, 8'h05, 8'h06, 8'h07, 8'h08, 8'h09});
       reg_write(8'h46, {8'h01, 8'h02, 8'hFF});
+      reg_write(8'h50, {8'h01, 8'h02, 8'h03});
+      reg_write(8'h06, {8'($urandom_range(1, 15)), 8'h00});
       check_all_registers();
+      check(cfg.anomaly_mode == model.anomaly_mode && cfg.dec_dense_shift == model.dec_dense_shift
+              && cfg.dec_conv_shift == model.dec_conv_shift,
+            "cfg_o differs from the written decoder settings");
+      reg_write(8'h06, {8'h00});
       check(
           cfg.latency == model.latency && cfg.prbs_len == model.prbs_len &&
             cfg.period_len == model.period_len && cfg.align_len == model.align_len &&
@@ -822,14 +1000,48 @@ module tb_slowctrl;
     check(cfg.run, "run state not entered with the store idle");
     reg_write(8'h08, {8'd100, 8'd1, 8'd2, 8'd3, 8'd4, 8'd5, 8'd6, 8'd7, 8'd8, 8'd9});
     reg_write(8'h08, {8'd31});
+    reg_write(8'h06, {8'h05});
+    reg_write(8'h12, {8'd3, 8'd4});
     reg_write(8'h14, {8'd10, 8'd0, 8'h34, 8'h12});
+    reg_write(8'h14, {8'(DecBase + 10), 8'((DecBase + 10) >> 8), 8'h34, 8'h12});
     check_loads();
     check_all_registers();
+    check(model.counter[13] >= 15, "refusals in the run state not all made");
     reg_write(8'h02, {8'h00});
     reg_write(8'h14, {8'(ParamWords), 8'(ParamWords >> 8), 8'h34, 8'h12});
     reg_write(8'h14, {8'hFF, 8'h0F, 8'h34, 8'h12});
+    reg_write(8'h14, {8'hFF, 8'h1F, 8'h34, 8'h12, 8'h56, 8'h78});
+    reg_write(8'h14, {8'(DecBase - 1), 8'((DecBase - 1) >> 8), 8'h34, 8'h12});
+    reg_write(8'h14, {8'(DecLast + 1), 8'((DecLast + 1) >> 8), 8'h34, 8'h12, 8'h56, 8'h78});
     check_loads();
     check_all_registers();
+
+    // the first and last word of each store, with PARAM_ADDR stepping past the last
+    $display("test: parameter space edges");
+    reg_write(8'h14, {8'(ParamLast), 8'(ParamLast >> 8), 8'hA1, 8'hB2, 8'hC3, 8'hD4});
+    reg_write(8'h14, {8'(DecBase), 8'(DecBase >> 8), 8'h01, 8'h02, 8'h03, 8'h04});
+    reg_write(8'h14, {8'(DecLast), 8'(DecLast >> 8), 8'h11, 8'h22, 8'h33, 8'h44});
+    check_loads();
+    check_all_registers();
+    reg_write(8'h14, {8'(DecLast - 1), 8'((DecLast - 1) >> 8)});
+    reg_read(8'h16, 8);
+    reg_write(8'h14, {8'(ParamLast - 1), 8'((ParamLast - 1) >> 8)});
+    reg_read(8'h16, 8);
+    reg_write(8'h14, {8'(DecBase - 1), 8'((DecBase - 1) >> 8)});
+    reg_read(8'h16, 6);
+    reg_read(8'h18, 1);
+    reg_write(8'h14, {8'hFF, 8'h1F});
+    reg_read(8'h16, 4);
+    reg_read(8'h14, 2);
+    check(model.param_addr == 13'd1, "PARAM_ADDR did not wrap to 0");
+
+    // the bad-address log of the decoder's store
+    dec_store_bad_valid = 1'b1;
+    reg_read(8'h50, 2);
+    dec_store_bad_addr = 12'd0;
+    reg_read(8'h50, 2);
+    dec_store_bad_addr = 12'(DecParamWords - 1);
+    reg_read(8'h4E, 6);
 
     // wide registers through the snapshot
     $display("test: snapshot");
@@ -885,6 +1097,21 @@ module tb_slowctrl;
     reg_read(8'h04, 2);
     reg_write(8'h04, {8'h02});
     reg_read(8'h04, 2);
+    pulse_events(
+        '{
+            dec_golden_corrected: 1'b1,
+            dec_golden_uncorrectable: 1'b1,
+            dec_parity_hit: 1'b1,
+            default: 1'b0
+        },
+        3);
+    reg_read(8'h04, 4);
+    reg_write(8'h05, {8'h40});
+    reg_write(8'h07, {8'h01});
+    reg_read(8'h04, 4);
+    reg_write(8'h05, {8'hFF, 8'h00, 8'hFF});
+    reg_read(8'h04, 4);
+    reg_read(8'h20 + 2 * CntDecGoldenCorrected, 6);
 
     // saturation and clear
     $display("test: counters saturate and clear");
@@ -934,6 +1161,61 @@ module tb_slowctrl;
     check(!cfg.run, "cancelled run request still entered the run state");
     reg_read(8'h02, 2);
 
+    // the decoder's store must be idle too
+    dec_store_hold_busy = 1'b1;
+    reg_write(8'h02, {8'h01});
+    wait_cycles(50);
+    check(!cfg.run, "run state entered with the decoder's store busy");
+    reg_read(8'h02, 2);
+    dec_store_hold_busy = 1'b0;
+    wait_cycles(4);
+    model.run = 1;
+    check(cfg.run, "run state not entered once the decoder's store went idle");
+    reg_write(8'h02, {8'h00});
+
+    // with the decoder enabled, the run state waits for its store's sweep
+    $display("test: run request waits for the decoder's sweep");
+    reg_write(8'h06, {8'h04});
+    check(cfg.anomaly_mode == 4'h4, "ANOMALY_MODE not written");
+    reg_write(8'h02, {8'h01});
+    reg_read(8'h02, 2);
+    check(!dec_swept && !cfg.run, "run state entered before the decoder's sweep");
+    wait (dec_swept);
+    wait_cycles(3);
+    model.run = 1;
+    check(cfg.run, "run state not entered after the decoder's sweep");
+    reg_read(8'h02, 2);
+    reg_write(8'h06, {8'h01});
+    check(cfg.anomaly_mode == 4'h4, "ANOMALY_MODE changed in the run state");
+    reg_write(8'h02, {8'h00});
+    reg_write(8'h02, {8'h01});
+    check(cfg.run, "run state not entered at once with the sweep done");
+    reg_write(8'h02, {8'h00});
+    reg_write(8'h06, {8'h00});
+    wait_cycles(2);
+    reg_read(8'h02, 2);
+    reg_write(8'h02, {8'h01});
+    check(cfg.run, "run state not entered with the decoder disabled");
+    reg_write(8'h02, {8'h00});
+
+    // A run request already waiting on the store when ANOMALY_MODE is written. The store goes
+    // idle in the very cycle of the mode write, and the request must still wait for the sweep.
+    store_hold_busy = 1'b1;
+    reg_write(8'h02, {8'h01});
+    release_on_mode_write = 1'b1;
+    reg_write(8'h06, {8'h08});
+    check(!release_on_mode_write && !store_hold_busy, "store not released on the mode write");
+    wait_cycles(20);
+    check(!cfg.run, "run state entered with a mode write ahead of the decoder's sweep");
+    reg_read(8'h02, 2);
+    wait (dec_swept);
+    wait_cycles(3);
+    model.run = 1;
+    check(cfg.run, "waiting run request not taken after the decoder's sweep");
+    reg_read(8'h02, 2);
+    reg_write(8'h02, {8'h00});
+    reg_write(8'h06, {8'h00});
+
     // parameter streaming in one transfer
     $display("test: parameter loads");
     bytes = {8'd200, 8'd0};
@@ -972,6 +1254,42 @@ module tb_slowctrl;
     reg_write(8'h14, {8'(2370), 8'(2370 >> 8)});
     reg_read(8'h16, 10);
     reg_read(8'h18, 1);
+    reg_write(8'h14, {8'(DecBase + 2), 8'((DecBase + 2) >> 8)});
+    reg_read(8'h16, 12);
+    reg_read(8'h18, 1);
+
+    // A slow store answers an older readback after the other store, or a zero, has answered
+    // the newest one. The old answer must never land.
+    $display("test: readbacks answered out of order");
+    for (int k = 0; k < 4; k++) begin
+      int unsigned slow_addr;
+      int unsigned fast_addr;
+      if (k % 2 == 0) begin
+        dec_readback_min = 8000;
+        slow_addr = DecBase + $urandom_range(0, DecParamWords - 1);
+        fast_addr = $urandom_range(0, ParamLast);
+      end else begin
+        readback_min = 8000;
+        slow_addr = $urandom_range(0, ParamLast);
+        fast_addr = DecBase + $urandom_range(0, DecParamWords - 1);
+      end
+      if (k >= 2) fast_addr = DecLast + 1 + $urandom_range(0, 100);
+      reg_write(8'h14, {8'(slow_addr), 8'(slow_addr >> 8)});
+      readback_min = 0;
+      dec_readback_min = 0;
+      check(readbacks.size() + dec_readbacks.size() == 1, "slow readback not outstanding");
+      reg_write(8'h14, {8'(fast_addr), 8'(fast_addr >> 8)});
+      wait_cycles(100);
+      check(readbacks.size() + dec_readbacks.size() == 1, "slow readback answered too early");
+      reg_read(8'h18, 1);
+      wait (readbacks.size() == 0 && dec_readbacks.size() == 0);
+      wait_cycles(4);
+      reg_read(8'h18, 1);
+      reg_read(8'h16, 2);
+      reg_read(8'h18, 1);
+    end
+    readback_delay = 58;
+    dec_readback_delay = 40;
 
     // zero hold time with skew at 1 Mbit/s
     for (int k = 0; k < 3; k++) begin
