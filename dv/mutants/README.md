@@ -29,6 +29,7 @@ waiver. A line that is already a row, or that left the table, is not drawn again
 | M31 | 2 | one datapath row in place of M25 (`draw 1 2 datapath`) |
 | M32 | 3 | one control row in place of M03 (`draw 1 3 control`) |
 | M33, M34 | 4 | two datapath rows in place of M21 and M29 (`draw 2 4 datapath`) |
+| M35 to M44 | 5 | the decoder and the units it changed: control rows in `rtl/store` and the register file and SEU manager, datapath rows in `rtl/decoder` and `bz_encoder.sv` (`draw 10 5` with `DRAW_CONTROL` and `DRAW_DATAPATH` naming those files) |
 
 ## Rows that leave the table
 
