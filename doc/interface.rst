@@ -398,7 +398,9 @@ decoder word and written its working copy, and it falls when the decoder is
 disabled. While the decoder is enabled, the run state is entered only with DEC_SWEPT
 set, so a run request made earlier stays pending until then. This takes at most
 2,560 cycles from the write of ANOMALY_MODE, plus the cycles of any loads in
-between. Disabling and enabling the decoder again starts a new round.
+between. An uncorrectable decoder word is not written to the working copy, so it
+keeps DEC_SWEPT low until it has been loaded again and the sweep has passed it.
+Disabling and enabling the decoder again starts a new round.
 
 Loads and readback
 ~~~~~~~~~~~~~~~~~~
