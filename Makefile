@@ -134,6 +134,10 @@ accuracy:
 # SYNTH_TOP=<unit> times one unit alone
 SYNTH_TOP ?= bz_top
 SYNTH_DIR = $(abspath $(BUILD))/$(if $(filter bz_top,$(SYNTH_TOP)),synth,synth-$(SYNTH_TOP))
+# instances of bz_top that must each keep triplicated registers in the netlist
+TMR_UNITS := u_rst_sync u_rst_sync_store u_timing u_encoder u_decoder u_decoder.u_dense \
+	u_decoder.u_tconv u_decoder.u_error u_framer u_store u_dec_store u_buffer u_readout u_i2c \
+	u_regfile u_seu
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
@@ -141,7 +145,7 @@ synth:
 		yosys -q -l $(SYNTH_DIR)/synth.log -c syn/synth.tcl
 	@grep -E 'Elapsed|Maximum resident' $(SYNTH_DIR)/synth_time.txt
 	python3 scripts/check_tmr.py $(SYNTH_DIR)/$(SYNTH_TOP).json $(SYNTH_TOP) \
-		$(if $(filter bz_top,$(SYNTH_TOP)),,--allow-none)
+		$(if $(filter bz_top,$(SYNTH_TOP)),$(TMR_UNITS:%=--expect %),--allow-none)
 	SYNTH_TOP=$(SYNTH_TOP) SYNTH_OUT=$(SYNTH_DIR) openroad -no_init -exit syn/sta.tcl \
 		> $(SYNTH_DIR)/sta.log 2>&1; status=$$?; tail -3 $(SYNTH_DIR)/sta.log; [ $$status -eq 0 ]
 	@cat $(SYNTH_DIR)/sta_drv.txt $(SYNTH_DIR)/sta_summary.txt $(SYNTH_DIR)/sta_wns.txt
@@ -174,7 +178,8 @@ gate-rtl:
 		[ $$status -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/gate-rtl/run.log
 
 # place and route of single blocks with the OpenROAD flow, outside the per-landing check
-PNR_BLOCK ?= bz_latency_buffer bz_capture_lane bz_scorer bz_conv_filter bz_dense_latent
+PNR_BLOCK ?= bz_latency_buffer bz_capture_lane bz_scorer bz_conv_filter bz_dense_latent \
+	bz_dec_dense_group bz_dec_tconv_filter bz_dec_error bz_dec_act_delay
 PNR_CORES ?= 4
 
 pnr:

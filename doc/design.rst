@@ -12,13 +12,19 @@ Units
 =====================  ===================================================================
 Module                 Contents
 =====================  ===================================================================
-``bz_top``             reset synchronizers, unit instances, event merge
+``bz_top``             reset synchronizers, unit instances, event merge with the
+                       decoder store's events moved to the decoder's fields
 ``bz_timing``          phase counter and lock, fast-command decode and actions, crossing
                        and period counters, slot index and count, snapshot
 ``bz_encoder``         ``bz_capture``, ``bz_conv``, ``bz_dense``, ``bz_scorer``, the
-                       triplicated side-band and the alignment delay
+                       triplicated side-band, the alignment delay and the anomaly-bit
+                       registers
+``bz_decoder``         ``bz_dec_dense``, ``bz_dec_tconv``, ``bz_dec_act_delay`` and
+                       ``bz_dec_error``, see `Decoder`_
 ``bz_param_bank``      working parameter words with parity, placed inside each consumer
-``bz_weight_store``    golden SRAM, sweep, priority queue, marks, load and readback
+``bz_weight_store``    golden SRAM, sweep, priority queue, marks, load and readback, in
+                       two instances: ``u_store`` for the encoder's words and
+                       ``u_dec_store`` for the decoder's
 ``bz_trig_framer``     trigger frames, CRC-8, idle frames, training
 ``bz_latency_buffer``  four data banks, metadata array, SECDED encode, read sequencer
 ``bz_readout``         accept controller, derandomizer, serializer with CRC-16
@@ -36,9 +42,9 @@ Resets
 
 ``bz_top`` holds two ``bz_rst_sync`` instances, each with three independent
 two-flop synchronizers. The first asserts asynchronously and releases on the
-clock, and feeds every unit except the weight store. The second also asserts on a
-clock edge and feeds the weight store, so that the SRAM is deselected on an edge
-before any of the logic that drives it is reset. Every unit takes a 3-bit
+clock, and feeds every unit except the two weight stores, the decoder included. The
+second also asserts on a clock edge and feeds both weight stores, so that each SRAM
+is deselected on an edge before any of the logic that drives it is reset. Every unit takes a 3-bit
 ``rst_ni``. Copy k of every ``bz_tmr_reg`` is reset by bit k, so an upset in one
 synchronizer resets one copy only and voting repairs it. Other reset flops use the
 majority of the three bits from ``bz_rst_vote``.
@@ -90,7 +96,11 @@ Interface                                  Cycle
 activations of word q, capture to conv     c_q + 5
 convolution outputs of row q, to dense     c_q + 8
 latents, dense to scorer                   13
-score, anomaly bits and energy sum         18
+score, distance bits and energy sum        18
+``bz_dec_latents_t`` to the decoder        13
+``bz_dec_act_t`` of word q to the decoder  c_q + 5
+``bz_dec_rsp_t`` from the decoder          28
+anomaly bits registered in ``u_anomaly``   29
 ``bz_trig_req_t`` to the framer            30
 trigger word 0 at ``trig_data_o``          32
 raw values of word q to the buffer         c_q + 4, one quarter per cycle
@@ -104,6 +114,17 @@ sequencer reads bank (w + 2) mod 4, w the bank being written, and returns one
 quarter per cycle for four consecutive cycles with the metadata word in one of
 them. The framer receives one ``bz_trig_req_t`` per slot, in cycle 30, and throttle
 from the readout in the same cycle.
+
+The decoder takes the same latents and activations as the scorer and the
+convolution. In cycle 28 the encoder registers the slot's distance bits from its
+alignment entry together with the decoder's recon bits in ``u_pair``. In cycle 29 it
+forms the anomaly bits by ANOMALY_MODE and registers them in ``u_anomaly``, so the
+request in cycle 30 takes them straight from a register in every mode. Both are
+``bz_par_reg`` registers. A parity error in ``u_pair`` marks the slot suspect in
+cycle 29, one in ``u_anomaly`` marks it at the request, and both count in
+PARITY_HITS. While the decoder is enabled, a decoder response with suspect set, or
+no response in cycle 28, marks the slot suspect. While it is disabled, the recon bits
+are taken as zero and the decoder's suspect is ignored.
 
 Replicated selects
 ------------------
@@ -174,31 +195,91 @@ Module                Instance        Contents
 ====================  ==============  ================================================
 
 The readback response, the bad-address log, the working-copy write registers
-(``u_write_ctrl`` and ``u_write_data``) and the event register stay in
-``bz_weight_store``.
+(``u_write_ctrl`` and ``u_write_data``), the event register and the enable register
+(``u_enable``) stay in ``bz_weight_store``.
 
-The store's address map is set by five parameters, whose defaults are the encoder's
-map in ``bz_pkg``.
+The store's address map is set by three parameters, whose defaults are the encoder's
+map in ``bz_pkg``. ``u_store`` in ``bz_top`` takes the defaults, and ``u_dec_store``
+takes ``DecoderMap`` and ``DecScrubBudget``.
 
 ==============  ==============================  ============================================
 Parameter       Default                         Meaning
 ==============  ==============================  ============================================
-``Words``       ``ParamWords`` (2,373)          parameter words, at addresses 0 to Words - 1
+``Map``         ``EncoderMap``                  word count (2,373, or 2,253 in
+                                                ``DecoderMap``) and the base address and
+                                                working width of each region, in rising
+                                                order from word 0
 ``DataWidth``   ``ParamDataWidth`` (16)         data bits of a golden word, the SECDED code
                                                 width follows
 ``Budget``      ``ScrubBudget`` (187)           cycles of a round that may be taken from the
-                                                sweep
-``MapRegions``  ``EncoderMapRegions`` (14)      regions of the map
-``Map``         ``EncoderMap``                  base address and working width of each
-                                                region, in rising order from word 0
+                                                sweep (307 for ``DecScrubBudget``)
 ==============  ==============================  ============================================
 
-The golden SRAM holds Words + Budget words, one for every cycle of the longest round
-(2,560 cycles). The 16 cycles reserved for slow control (``ScrubReserve``) are the
-same in every map. The parity bit of the working-copy write covers the address and the
-word at its width in ``Map``, which must agree with the widths that the parameter
-banks of that map check. Elaboration stops on a map whose regions do not rise from
-word 0 or lie outside the words.
+The golden SRAM holds ``Map.words`` + ``Budget`` words, one for every cycle of the
+longest round (2,560 cycles in both maps). The 16 cycles reserved for slow control
+(``ScrubReserve``) are the same in every map. The parity bit of the working-copy write
+covers the address and the word at its width from ``map_width``, the same table that
+the parameter banks of that map check. Elaboration stops on a map whose regions do not
+rise from word 0 or lie outside the words, and ``a_write_range`` checks that every
+broadcast write has an address inside the map.
+
+Enable
+~~~~~~
+
+``enable_i`` is tied high in ``u_store`` and driven by ``decoder_enabled(cfg)`` in
+``u_dec_store``. The store uses only its registered copy in the ``bz_tmr_reg``
+``u_enable``, which the store's own reset clears to disabled. The port therefore sees
+the enable change on a clock edge only, never with the asynchronous reset of the
+configuration, and an upset in one copy is outvoted. Neither can start a write-back.
+
+While the registered enable is low, the store behaves as follows:
+
+* The sweep pointer and the round budget are held at zero and no sweep read is made,
+  so the sweep starts at word 0 when the store is enabled.
+* Write-backs and priority scrubs are not granted. The queue is emptied and takes
+  neither loads nor parity reports, so a load writes the golden SRAM and is not
+  scrubbed ahead of the sweep.
+* A sweep or scrub read in flight is dropped at the first stage that finds the store
+  disabled, so no read made before a disable is decoded after it.
+* No golden-corrected, golden-uncorrectable or parity event is raised and the
+  bad-address log keeps its value.
+
+Loads and readbacks are granted as in the enabled state and are not counted against
+the round budget, and ``status_o.idle`` keeps its meaning.
+
+``status_o.swept`` is the second bit of ``u_enable``. The decoded sweep read of word
+``Map.words`` - 1 sets the ``last`` bit of ``u_write_ctrl``, together with the
+working-copy write of that word unless it is uncorrectable, and ``swept`` rises in the
+next cycle, in the first pass after the enable rose. It falls on the first edge at
+which ``enable_i`` is low.
+
+Checks and proofs
+~~~~~~~~~~~~~~~~~
+
+The simulation checks of the five store modules start once a reset has been seen.
+``bz_weight_store`` forms this condition once and passes it to each submodule as
+``checking_i``, which is tied to zero under ``SYNTHESIS``, so that synthesis sees an
+unused input. ``a_round_budget`` and ``a_scrub_share`` in ``bz_weight_store`` count
+the cycles of each round that the port did not grant to the sweep, from the grants
+themselves and not from ``u_budget``. They bound the count by ``Budget`` and, at every
+scrub or write-back grant, by ``Budget`` - ``ScrubReserve``.
+
+The sweep's ``a_round_bound`` and the checker ``bz_scrub_check``, bound to
+``bz_store_sweep``, restart the round while the store is disabled. ``make formal-scrub``
+proves the round bound of 2,560 cycles for ``EncoderMap`` and ``make
+formal-scrub_decoder`` for ``DecoderMap``, both by k-induction with the store enabled
+throughout. The bound holds only while the store is enabled.
+
+Size
+~~~~
+
+Splitting the store into its four submodules changed no logic. Before technology
+mapping, release 1.0 has the same 4,476 flops as the store before the split and 36,186
+generic gates against 36,043. The larger step in ``make synth`` (25,219 against 23,480
+cells) comes from the mapping of that logic, whose result depends on the netlist's
+order and context: synthesized alone (``SYNTH_TOP=bz_weight_store``) the two give
+24,733 and 24,054 cells, each about 500 cells away from its count inside ``bz_top``.
+The enable and the swept flag add nine flops.
 
 Dense layer
 -----------
@@ -220,6 +301,165 @@ that an upset has left with no bit or two bits set, marks the slot suspect and i
 counted as a parity hit. The copies are reloaded on every edge, so an upset affects
 one row of one slot only. The parity of a selected weight is taken through the same
 copy and reported with the address of the row in use.
+
+Decoder dense layer
+-------------------
+
+``bz_dec_dense`` is eight instances of ``bz_dec_dense_group``, one per filter f, with
+the parity reports of the groups merged lowest group first. Group f computes the 16
+values h'[16f + 4i + j] of its filter, one row i of four values in each of the four
+cycles after the latents arrive, so a new slot can start every four cycles. It holds
+the 256 weights and 16 biases of its values (``u_weight_bank`` and ``u_bias_bank``),
+its own parity-checked copy of the latents, 64 multipliers of an 8-bit weight by a
+6-bit latent, a ``bz_tmr_reg`` copy of ``dec_dense_shift`` and the triplicated valid,
+row and suspect bits of every stage, so that no control net of one group leaves it.
+
+==============================  ============================================  =====
+Register                        Loaded with                                   Cycle
+==============================  ============================================  =====
+``u_latent_reg``, ``u_in_ctl``  the slot's latents, row 0 in use next         13
+``u_product_reg``               the 64 products of row i                      14+i
+``u_partial_reg``               two sums of eight products per value          15+i
+``u_sum_reg``                   the sum of both and the bias EB of the value  16+i
+``u_hidden_reg``                h' after ReLU, rounding, shift and clamp      17+i
+==============================  ============================================  =====
+
+Each register is loaded at the end of the cycle in the table, so row i of h' is on
+``hidden_o`` in cycle 18+i. The latents are held for the four rows, and their parity
+is checked in every row that reads them.
+
+The weight row is selected as in the encoder's dense layer. A group predicts the next
+row from the row in use and loads it into four one-hot select registers
+``g_output[j].select_q``, one beside the 16 multipliers of each output j. In the cycle
+of use every copy is compared with the row in ``u_in_ctl``, and a wrong copy marks
+that row suspect and counts as a parity hit. The bias of the row is selected by the
+triplicated row of the second adder stage. The first failing weight of the row is
+reported with its decoder address 256f + 64i + 16j + k, ahead of a failing bias in the
+same cycle, from the group's ``bz_tmr_reg`` ``u_hit`` one cycle after its use.
+``hidden_suspect_o`` covers one row. It is set when a weight or bias of that row
+failed parity, a select copy was wrong, or a register holding the row, the latent
+register included, failed parity.
+
+Decoder
+-------
+
+``bz_decoder`` rebuilds the activation grid of every slot from its latents, sums the
+squared differences to the slot's own activations and compares the sum with the two
+reconstruction thresholds. It takes every slot after lock and has a fixed latency like
+the encoder.
+
+====================  ===============  ================================================
+Module                Instance         Contents
+====================  ===============  ================================================
+``bz_dec_dense``      ``u_dense``      latent registers and the eight filter groups of
+                                       the dense layer, one row of h' per cycle
+``bz_dec_tconv``      ``u_tconv``      transposed convolution in scatter form, one grid
+                                       step per cycle
+``bz_dec_act_delay``  ``u_act_delay``  the slot's activations, carried from capture to
+                                       the error stage
+``bz_dec_error``      ``u_error``      squares of the completed rows, step sum,
+                                       accumulator, RTHR banks and comparison
+====================  ===============  ================================================
+
+Cycle 0 is the cycle of the slot's word 3, and i (0 to 3) is the row of h' or the grid
+step. Each stage loads its register at the end of the cycle in the table.
+
+======  ===================================================================
+Cycle   Stage
+======  ===================================================================
+2+i     activations of word i into the activation delay
+13      latents into the latent registers of the dense groups
+14+i    dense row i: products
+15+i    dense row i: first adder-tree stage
+16+i    dense row i: second adder-tree stage with the bias
+17+i    dense row i: ReLU, rounding and clamp, ``hidden`` valid in 18+i
+18+i    transposed convolution of h' row i: products
+19+i    sums with the carried partial sums and TB
+20+i    ReLU, rounding and clamp, ``grid`` step i valid in 21+i
+21+i    squares of the completed rows of step i
+22+i    sum of the step's 24 squares
+23+i    accumulation, the slot's err complete at the end of cycle 26
+27      comparison with RTHR[0] and RTHR[1]
+28      ``rsp_o`` and ``err_q``
+======  ===================================================================
+
+Step i holds rows 2i-1, 2i and 2i+1. One of them is complete in step 0, two in steps 1
+and 2, and all three in step 3. The error stage squares all 24 differences of a step and
+sets those of incomplete rows to zero, so every step is the same sum. Step 0 clears the
+accumulator, the slot's suspect bit is carried beside it in a ``bz_tmr_reg``, and its
+parity is checked whenever it is read. The RTHR words are checked in cycle 27.
+
+Word q of a slot arrives in cycle 2+q, and its rows 2q and 2q+1 are taken by the error
+stage in cycles 21+q and 22+q (rows 6 and 7 both in cycle 24). The activation delay is a
+chain of 19 ``bz_par_reg`` word stages that shift in every cycle and a half stage that
+keeps the odd row one cycle longer, so its outputs are the three rows of the grid step of
+the same cycle. It takes 2,613 flops, against 2,649 for five slot entries written in turn
+with their pointer. Each stage forms its parity again from its input, so an upset seen in
+one stage would leave the next with good parity. Every word therefore carries a flag in
+the parity groups of its data, set once any stage that the word has passed fails parity.
+The flag and the parity of the last stage mark the slot suspect when the rows are used.
+The half stage's copy of row 7 is never used.
+
+The units register their own parity reports, and ``bz_decoder`` merges them into its
+``bz_tmr_reg`` ``u_hit``, one per cycle, the dense layer first, then the transposed
+convolution, then the thresholds. A report that is not taken is made again at the next
+use of its word. The datapath runs whether the decoder is enabled or not. While
+``decoder_enabled(cfg_i)`` is low, ``param_hit_o``, the suspect bit of ``rsp_o`` and
+``events_o.dec_parity_hit`` are held at zero. The report register is gated at its input
+and at its output, so no report leaves in the first disabled cycle.
+``events_o.tmr_mismatch`` covers every triplicated register of the decoder in every
+state, and ``events_o.parity_hit`` stays zero.
+
+Decoder transposed convolution
+------------------------------
+
+``bz_dec_tconv`` computes the transposed convolution in scatter form. Row i of h'
+arrives in cycle 18+i, and each of its 32 values is multiplied by all nine weights of
+its filter in that cycle. The weights are the same in every cycle, so no weight select
+is needed. A product of value column j and tap TW[f][u][v] belongs to grid row 2i-1+u
+and grid column 2j-1+v, so row i adds to the three rows 2i-1, 2i and 2i+1 of grid
+step i. Row -1 and column -1 are dropped, and the three multipliers of each filter
+that would feed column -1 are left out.
+
+Each of the eight ``bz_dec_tconv_filter`` instances (``g_filter[f].u_filter``) holds
+the nine weights of its filter in ``u_weight_bank`` and the multipliers and product
+registers of its four values. In the sums cycle a filter adds its products per tap row
+and grid column, which is one or two products, and eight column slices
+(``g_column[c]``) add the partial sums of the eight filters. The whole sum of a pixel,
+at most 16 products with the bias or the carry, is formed in that one cycle. Each slice
+also requantizes its three pixels with its own ``bz_tmr_reg`` copy of
+``dec_conv_shift`` (``u_shift``).
+
+==========================================  =====  =========================================
+Stage                                       Cycle  Registers
+==========================================  =====  =========================================
+products of row i                           18+i   ``g_products[j].u_products_reg`` in each
+                                                   filter, ``u_side_products``
+rows 2i-1 and 2i summed, row 2i+1 carried   19+i   ``u_sums_reg`` and ``u_carry_reg`` in
+                                                   each slice, ``u_side_sums``,
+                                                   ``u_carry_suspect``
+ReLU, rounding, shift and clamp             20+i   ``u_out_reg`` in each slice,
+                                                   ``u_side_out``
+==========================================  =====  =========================================
+
+Grid step i is on ``grid_o`` in cycle 21+i. Row 2i takes the bias TB from
+``u_bias_bank``. Row 2i+1 also takes the bias and is kept in ``u_carry_reg`` as the
+carried partial sum, which step i+1 adds to its own products of row 2i+1. At step 3 the
+carry is row 7 itself and is requantized directly. Row -1 of step 0 and row 2i+1 of
+steps 0 to 2 are not complete and read 0. The rows of a slot must arrive in consecutive
+cycles, because a carry is kept for one cycle only. The carry is cut off at step 0, so
+that the carry of the previous slot or of an idle cycle reaches neither a sum nor a
+parity check.
+
+The parity of a carry is checked by the step that completes its row, in the sums cycle
+of step i+1 or in the output cycle of step 3. Beside the carry, ``u_carry_suspect``
+holds the suspect bit of the step that made it (its row of h', the weights, the bias
+and the product registers) without the carry that this step consumed itself. A suspect
+row of h' therefore flags its own step and the next step of the slot, and no later one.
+A weight that fails parity in the products cycle flags its step and, through the
+carry, the next one, and the bias is checked in the sums cycle. The unit reports the
+first failing weight ahead of the bias from its ``bz_tmr_reg`` ``u_param_hit``, one
+cycle after the use.
 
 Local copies of settings and selects
 ------------------------------------
@@ -292,11 +532,13 @@ Module                 Other ports
                        ``snap_period_o``
 ``bz_encoder``         ``fe_valid_i``, ``fe_first_i``, ``fe_data_i``, ``slot_i``, ``cfg_i``,
                        ``param_wr_i``, ``param_hit_o``, ``lb_wr_o``, ``lb_meta_wr_o``,
-                       ``trig_req_o``
+                       ``trig_req_o``, ``dec_latents_o``, ``dec_act_o``, ``dec_rsp_i``
+``bz_decoder``         ``cfg_i``, ``latents_i``, ``act_i``, ``param_wr_i``, ``param_hit_o``,
+                       ``rsp_o``
 ``bz_trig_framer``     ``cmd_i``, ``cfg_i``, ``trig_req_i``, ``throttle_i``, ``trig_valid_o``,
                        ``trig_first_o``, ``trig_data_o``, ``training_o``
-``bz_weight_store``    ``cfg_i``, ``ws_req_i``, ``ws_rsp_o``, ``status_o``, ``param_hit_i``,
-                       ``param_wr_o``
+``bz_weight_store``    ``cfg_i``, ``enable_i``, ``ws_req_i``, ``ws_rsp_o``, ``status_o``,
+                       ``param_hit_i``, ``param_wr_o``
 ``bz_latency_buffer``  ``slot_i``, ``lb_wr_i``, ``lb_meta_wr_i``, ``rd_req_i``, ``rd_rsp_o``
 ``bz_readout``         ``slot_i``, ``cmd_i``, ``cfg_i``, ``rd_req_o``, ``rd_rsp_i``,
                        ``throttle_o``, ``ro_valid_o``, ``ro_ready_i``, ``ro_first_o``,
@@ -304,7 +546,8 @@ Module                 Other ports
 ``bz_i2c_target``      ``scl_i``, ``sda_i``, ``i2c_addr_i``, ``sda_oe_o``, ``reg_req_o``,
                        ``reg_rsp_i``
 ``bz_regfile``         ``reg_req_i``, ``reg_rsp_o``, ``cfg_o``, ``ws_req_o``, ``ws_rsp_i``,
-                       ``ws_status_i``, ``locked_i``, ``throttle_i``, ``training_i``,
+                       ``ws_status_i``, ``dec_ws_req_o``, ``dec_ws_rsp_i``,
+                       ``dec_ws_status_i``, ``locked_i``, ``throttle_i``, ``training_i``,
                        ``snap_crossing_i``, ``snap_period_i``, ``counters_i``, ``sticky_i``,
                        ``clear_counters_o``, ``sticky_clear_o``
 ``bz_seu_mgr``         ``events_i``, ``clear_counters_i``, ``sticky_clear_i``, ``counters_o``,
@@ -314,6 +557,31 @@ Module                 Other ports
 ``counters_o`` is ``logic [NumCounters-1:0][CounterWidth-1:0]`` and ``sticky_o``
 and ``sticky_clear_i`` are ``logic [NumSticky-1:0]``, both indexed by the
 enumerations in ``bz_pkg``.
+
+The nets between the decoder, its store and the register file are named in
+``bz_top`` as follows.
+
+=================  ====================  ==========================================
+Net                Type                  From, to
+=================  ====================  ==========================================
+``dec_latents``    ``bz_dec_latents_t``  ``u_encoder`` to ``u_decoder``
+``dec_act``        ``bz_dec_act_t``      ``u_encoder`` to ``u_decoder``
+``dec_rsp``        ``bz_dec_rsp_t``      ``u_decoder`` to ``u_encoder``
+``dec_param_wr``   ``bz_param_wr_t``     ``u_dec_store`` to ``u_decoder``
+``dec_param_hit``  ``bz_param_hit_t``    ``u_decoder`` to ``u_dec_store``
+``dec_ws_req``     ``bz_ws_req_t``       ``u_regfile`` to ``u_dec_store``
+``dec_ws_rsp``     ``bz_ws_rsp_t``       ``u_dec_store`` to ``u_regfile``
+``dec_ws_status``  ``bz_ws_status_t``    ``u_dec_store`` to ``u_regfile``
+=================  ====================  ==========================================
+
+The register file sends a load or readback to one store only, with the address
+within that store (PARAM_ADDR less 4,096 for the decoder's). It keeps a count of the
+readbacks outstanding at each store and the store of the newest one, and takes a
+response only when it is the last one outstanding from that store. Each store answers
+its own readbacks in order, so an older answer never overwrites a newer one, whichever
+store answers first. The run state is entered with the mode that the same cycle's
+write leaves, so that an ANOMALY_MODE write in the cycle that the stores go idle still
+waits for DEC_SWEPT.
 
 Access points
 -------------

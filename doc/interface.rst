@@ -398,9 +398,9 @@ decoder word and written its working copy, and it falls when the decoder is
 disabled. While the decoder is enabled, the run state is entered only with DEC_SWEPT
 set, so a run request made earlier stays pending until then. This takes at most
 2,560 cycles from the write of ANOMALY_MODE, plus the cycles of any loads in
-between. DEC_SWEPT rises with the sweep's write of the last decoder word (6,348). An
-uncorrectable word is not written, so when that last word is uncorrectable
-DEC_SWEPT stays low until it has been loaded again and the sweep has passed it.
+between. DEC_SWEPT rises when the sweep's read of the last decoder word (6,348) has been
+decoded and, unless it is uncorrectable, written to the working copy. Uncorrectable
+words are counted and logged as usual and do not hold DEC_SWEPT back.
 Disabling and enabling the decoder again starts a new round.
 
 Loads and readback

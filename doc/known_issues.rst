@@ -36,6 +36,14 @@ Targets and sign-off
        not exercised at gate level. The frame test passed on the full netlist with
        200 of 200 frames in 3,587 s of Icarus (7,634 cycles, 2.1 GB).
 
+   * - Failing test ``top-dec_param_upset``
+     - After a double-bit error is deposited into one decoder golden word in the run
+       state, DEC_GOLDEN_UNCORRECTABLE rose by 13 over two scrub rounds (seed 1), where
+       one sweep read per round gives 1 to 3. DEC_BAD_ADDR, DEC_PARITY_HITS and the
+       encoder's counters were as expected and the working word kept its value. The
+       cause has not been found. The test stays in ``dv/known_failures.list`` and
+       does not fail ``make ci``.
+
 Design weaknesses
 -----------------
 
@@ -89,13 +97,9 @@ Design weaknesses
        random campaign takes its targets from the elaborated design at every build,
        but maps working banks to parameter addresses by the bank names of the design
        document and finds the golden copy as ``u_store.u_golden.mem``. A renamed bank
-       or golden array stops the campaign with an error.
-   * - Scrub budget assertion after the store split
-     - The store port's ``a_scrub_budget`` checks each scrub and write-back grant
-       against the sweep's scrub flag instead of recounting the spent budget. A fault
-       in how ``bz_store_sweep`` forms that flag escapes this assertion. The spent
-       budget itself is bounded by ``a_budget_bound`` and by the scrub-round proof
-       (``make formal-scrub``). No planted fault of that flag was run.
+       or golden array stops the campaign with an error. The decoder's banks are
+       mapped the same way, and its golden copy is found as
+       ``u_dec_store.u_golden.mem``.
    * - Design assertions under upsets
      - The campaign lets the design's assertions fail without stopping and lists
        them, because they presume no upset. ``a_write_clean`` of ``bz_param_bank``
@@ -104,3 +108,19 @@ Design weaknesses
      - The 2,747 cycles within which the working copy is complete after a hard reset
        count sweep reads. The last word reaches its bank six cycles after its read,
        one cycle later than before the banks registered their copy of the write.
+   * - Decoder parity reports merged in a fixed order
+     - The decoder sends one parity report per cycle to its store, the dense layer's
+       ahead of the transposed convolution's and the thresholds', and the lowest
+       dense group first. A word that fails in every slot hides the reports of later
+       words until it is repaired, within a few cycles unless its golden copy is
+       uncorrectable. Every failing word still flags its slots. The encoder merges its
+       reports in the same way.
+   * - Transposed convolution flags more steps than needed
+     - A failing weight or product register of the transposed convolution flags the
+       step that reads it and the next one, even when the tap fed only one of them. The
+       frame is suspect in either case, so no corrupted frame leaves unflagged.
+   * - Superseded readback with a full outstanding count
+     - The register file counts outstanding readbacks per store. A readback that a
+       store overwrote before answering would leave the count one too high until the
+       next reset. The store's ``a_readback_overrun`` rules this out, and the spacing
+       of I2C bytes keeps requests far apart.

@@ -175,7 +175,8 @@ Parameters
      - Cover points
    * - Load of every word and readback over I2C, pointer return to the low byte of
        PARAM_DATA
-     - ``unit-store``, ``unit-slowctrl``, ``top-full_load``, ``top-i2c``
+     - ``unit-store``, ``unit-slowctrl``, ``top-full_load_enc0`` to ``top-full_load_enc3``,
+       ``top-i2c``
      - ``register_write.name.param_addr``, ``register_write.name.param_data``,
        ``register_read.name.param_data``, ``register_read.name.param_status``
    * - Sweep and priority scrub, round bound of 2,560 cycles
@@ -295,7 +296,7 @@ Slow control
        ``register_read.name.param_addr``, ``register_read.name.param_data``,
        ``register_read.name.param_status``, ``register_read.name.bad_addr``,
        ``register_read.name.snap_crossing``, ``register_read.name.snap_period``,
-       ``register_read.name.unmapped``, ``counter_read.index.counter[0..18]``
+       ``register_read.name.unmapped``, ``counter_read.index.counter[0..21]``
    * - Every writable register written, read-only and unmapped writes ignored
      - ``unit-slowctrl``, ``top-i2c``
      - ``register_write.name.ctrl``, ``register_write.name.sticky0``,
@@ -307,7 +308,7 @@ Slow control
        ``register_write.name.param_data``, ``register_write.name.unmapped``,
        ``register_write.read_only.ignored``
    * - Every refused write: LATENCY below 32 or above 250, settings and loads in the
-       run state, loads past word 2,372
+       run state, loads between the stores (2,373 to 4,095) and above 6,348
      - ``unit-slowctrl``, ``unit-model``, ``top-i2c``
      - ``refused_write.reason.latency_below``, ``refused_write.reason.latency_above``,
        ``refused_write.reason.latency_in_run``, ``refused_write.reason.setting_in_run``,
@@ -331,7 +332,90 @@ Flags and counters
 Every event counter and sticky flag is compared with the model in the tests that
 raise it, and CTRL.CLEAR and write-1-to-clear in ``unit-slowctrl`` and ``top-i2c``.
 Saturation at 65,535 is reached by DROPPED_ACCEPTS in ``top-lost``. The counter
-reads are covered by ``counter_read.index.counter[0..18]``.
+reads are covered by ``counter_read.index.counter[0..21]``.
+
+Decoder
+-------
+
+The decoder tests enable the decoder through ANOMALY_MODE and compare every slot's
+rebuilt rows and err, taken from the access points ``u_decoder.hidden``,
+``u_decoder.grid`` and ``u_decoder.err_q`` in the cycles of the decoder's stage table,
+with the chain model, and the vector sets also with the NumPy integer decoder. Reads of
+both golden SRAMs are watched at their request ports, so that the expected GOLDEN_* and
+DEC_GOLDEN_* counts of injected golden errors are the reads that found them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Rebuilt grid and err of every NumPy vector, in each mode of each ANOMALY_MODE
+       field, for the three encoder settings and the full-scale decoder words
+     - ``top-dec_vectors``
+     - ``anomaly_outcome.outcome.distance_neither``,
+       ``anomaly_outcome.outcome.distance_distance_only``,
+       ``anomaly_outcome.outcome.distance_recon_only``,
+       ``anomaly_outcome.outcome.distance_both``,
+       ``anomaly_outcome.outcome.reconstruction_neither``,
+       ``anomaly_outcome.outcome.reconstruction_distance_only``,
+       ``anomaly_outcome.outcome.reconstruction_recon_only``,
+       ``anomaly_outcome.outcome.reconstruction_both``,
+       ``anomaly_outcome.outcome.either_neither``,
+       ``anomaly_outcome.outcome.either_distance_only``,
+       ``anomaly_outcome.outcome.either_recon_only``,
+       ``anomaly_outcome.outcome.either_both``,
+       ``anomaly_outcome.outcome.both_neither``,
+       ``anomaly_outcome.outcome.both_distance_only``,
+       ``anomaly_outcome.outcome.both_recon_only``, ``anomaly_outcome.outcome.both_both``
+   * - RTHR and THR one below and equal to the err and score of chosen frames, both
+       bits of each
+     - ``top-dec_vectors``
+     - ``register_write.name.anomaly_mode``
+   * - h' and x' at 0 and 255, the largest err (4,161,600) with x' at 0 against
+       activations at 255 and the reverse
+     - ``top-dec_full_scale``, ``top-dec_vectors``
+     - ``decoder_values.hidden_at_zero.set``, ``decoder_values.hidden_at_max.set``,
+       ``decoder_values.recon_at_zero.set``, ``decoder_values.recon_at_max.set``,
+       ``decoder_values.err_at_max.set``
+   * - Trigger word 0 at 32 cycles in reconstruction, either and both mode over more than
+       5,000 slots, every frame and every rebuilt grid equal to the model
+     - ``top-dec_latency``
+     - ``cov_run_decoder_enabled``
+   * - Decoder loads and readback at 4,096 to 6,348, loads refused in the run state,
+       between the stores and above 6,348, PARAM_ADDR at the ends of both ranges and its
+       wrap in a readback stream, decoder settings refused in the run state
+     - ``top-dec_loads``
+     - ``refused_write.reason.load_out_of_range``,
+       ``refused_write.reason.load_above_decoder``,
+       ``refused_write.reason.decoder_load_in_run``,
+       ``refused_write.reason.decoder_setting_in_run``,
+       ``register_write.name.dec_dense_shift``, ``register_write.name.dec_conv_shift``,
+       ``register_read.name.anomaly_mode``, ``register_read.name.dec_dense_shift``,
+       ``register_read.name.dec_conv_shift``, ``register_read.name.dec_bad_addr``,
+       ``register_read.name.sticky2``
+   * - Every word of both stores loaded and read back over I2C at 1 Mbit/s, in four parts
+       per store, frames and rebuilt grids after the loads equal to the model
+     - ``top-full_load_enc0`` to ``top-full_load_enc3``, ``top-full_load_dec0`` to
+       ``top-full_load_dec3``
+     - ``register_write.name.param_data``, ``register_read.name.param_data``
+   * - Decoder disabled with a random golden copy, half of it uncorrectable: no decoder
+       SRAM request, only the encoder's injected faults in the counters, flags and BAD_ADDR,
+       DEC_* and DEC_BAD_ADDR at 0
+     - ``top-dec_enable``
+     - ``cov_run_decoder_disabled``, ``status_read.dec_enabled.clear``
+   * - Enabling the decoder: the run request waits for DEC_SWEPT, at least 2,253 and at
+       most 2,560 cycles after the ANOMALY_MODE write, and the decoder store's counts and
+       DEC_BAD_ADDR follow its reads until it is disabled again
+     - ``top-dec_enable``
+     - ``cov_enter_run_waited_for_dec_swept``, ``status_read.dec_enabled.set``,
+       ``status_read.dec_swept.set``
+   * - Single and double golden errors of both stores read in the same cycle, each store
+       counting and logging its own
+     - ``top-dec_stores_same_cycle``
+     - ``cov_golden_corrected_both_stores``, ``cov_golden_uncorrectable_both_stores``,
+       ``register_write.name.sticky2``
 
 Resets and upsets
 -----------------

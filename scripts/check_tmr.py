@@ -15,7 +15,7 @@ SPLIT_BIT = re.compile(r"\[(\d+)\]$")
 TIE = {"sg13g2_tielo": ("L_LO", "0"), "sg13g2_tiehi": ("L_HI", "1")}
 
 
-def main(path, top, allow_none):
+def main(path, top, allow_none, expected):
     module = json.load(open(path))["modules"][top]
     flop_of = {}
     inverter_input = {}
@@ -98,7 +98,18 @@ def main(path, top, allow_none):
     print(f"{len(registers)} triplicated registers, {total_bits} bits, "
           f"{constant_bits} constant bits removed in all three copies, "
           f"{failed} registers not kept as three flops")
-    return 1 if failed else 0
+
+    # registers and bits below each instance that must hold some, so that a unit whose
+    # registers lost their names cannot pass unseen
+    missing = 0
+    for instance in expected:
+        bases = [base for base in registers if base.startswith(instance + ".")]
+        bits = sum(len(registers[base][0]) for base in bases)
+        print(f"{instance}: {len(bases)} triplicated registers, {bits} bits")
+        if not bases:
+            print(f"{instance}: no triplicated registers found")
+            missing += 1
+    return 1 if failed or missing else 0
 
 
 if __name__ == "__main__":
@@ -107,5 +118,7 @@ if __name__ == "__main__":
     parser.add_argument("top", nargs="?", default="bz_top")
     parser.add_argument("--allow-none", action="store_true",
                         help="pass a unit that has no triplicated registers")
+    parser.add_argument("--expect", action="append", default=[], metavar="INSTANCE",
+                        help="instance below the top that must hold triplicated registers")
     arguments = parser.parse_args()
-    sys.exit(main(arguments.netlist, arguments.top, arguments.allow_none))
+    sys.exit(main(arguments.netlist, arguments.top, arguments.allow_none, arguments.expect))

@@ -17,6 +17,8 @@ NAME_PATTERN = re.compile(
     r"^[A-Za-z_][A-Za-z0-9_$]*(\[\d+\])*(\.[A-Za-z_][A-Za-z0-9_$]*(\[\d+\])*)*(\[\d+:\d+\])?$")
 # a flop that drives part of a variable is named by the variable and its bit range
 RANGE_PATTERN = re.compile(r"^(?P<base>.+)\[(?P<high>\d+):(?P<low>\d+)\]$")
+# units whose share of the targets the build reports
+UNITS = ("u_encoder", "u_store", "u_decoder", "u_dec_store")
 
 
 def fail(text):
@@ -248,6 +250,11 @@ def main():
     print(f"upset targets: {len(shipped)} flop registers of {sum(shipped.values())} bits, "
           f"{len(memories)} memories of {sum(w * b for w, b in memories.values())} bits, "
           f"{simulation_only} simulation-only registers left out")
+    for unit in UNITS:
+        flop_bits = sum(width for name, width in shipped.items() if name.startswith(unit + "."))
+        memory_bits = sum(words * width for name, (words, width) in memories.items()
+                          if name.startswith(unit + "."))
+        print(f"upset targets in {unit}: {flop_bits} flop bits, {memory_bits} memory bits")
 
 
 if __name__ == "__main__":

@@ -59,8 +59,14 @@ set units {
   dense           u_encoder.u_dense.*
   scorer          u_encoder.u_scorer.*
   side-band       u_encoder.*
+  dec_dense       u_decoder.u_dense.*
+  dec_tconv       u_decoder.u_tconv.*
+  dec_act_delay   u_decoder.u_act_delay.*
+  dec_error       u_decoder.u_error.*
+  decoder         u_decoder.*
   framer          u_framer.*
   weight_store    u_store.*
+  dec_store       u_dec_store.*
   latency_buffer  u_buffer.*
   readout         u_readout.*
   slow_control    {u_i2c.* u_regfile.* u_seu.*}

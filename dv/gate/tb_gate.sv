@@ -7,19 +7,35 @@
 `ifndef BZ_GOLDEN_HIGH
 `define BZ_GOLDEN_HIGH dut.\u_store.u_golden.g_column[1].g_4096x8.u_macro .u_array.mem
 `endif
+`ifndef BZ_DEC_GOLDEN_LOW
+`define BZ_DEC_GOLDEN_LOW dut.\u_dec_store.u_golden.g_column[0].g_4096x16.u_macro .u_array.mem
+`endif
+`ifndef BZ_DEC_GOLDEN_HIGH
+`define BZ_DEC_GOLDEN_HIGH dut.\u_dec_store.u_golden.g_column[1].g_4096x8.u_macro .u_array.mem
+`endif
 
 module tb_gate;
 
   localparam real ClockPeriod = 15.625;
   localparam integer ParamWords = 2373;
+  localparam integer DecParamWords = 2253;
+  localparam integer DecModes = 4;
   localparam integer CaseFrames = 200;
   localparam integer I2cHalfBit = 32;
   localparam integer FillCycles = 2747;
   localparam integer Latency = 32;
   localparam [6:0] I2cAddress = 7'b1001_000;
   localparam [7:0] RegCtrl = 8'h02;
+  localparam [7:0] RegStatus = 8'h03;
+  localparam [7:0] RegAnomalyMode = 8'h06;
   localparam [7:0] RegActShift = 8'h09;
+  localparam [7:0] RegDecDenseShift = 8'h12;
   localparam [7:0] StatusRun = 8'h02;
+  localparam [7:0] StatusDecEnabled = 8'h40;
+  localparam [7:0] StatusDecSwept = 8'h80;
+  // bit 0 either, bit 1 reconstruction: both fields enabled and different
+  localparam [3:0] DefaultAnomalyMode = 4'b01_10;
+  localparam integer SweptPolls = 4;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -113,6 +129,12 @@ module tb_gate;
   reg [191:0] words[0:4*CaseFrames-1];
   reg [127:0] expected[0:CaseFrames-1];
   reg [7:0] shifts[0:3];
+  reg [15:0] dec_params[0:DecParamWords-1];
+  // anomaly bits of frame n with both fields at mode m in bits 2m+1:2m
+  reg [2*DecModes-1:0] dec_anomaly[0:CaseFrames-1];
+  reg [7:0] dec_shifts[0:1];
+  reg [3:0] anomaly_mode;
+  reg decoder_enabled;
   reg [8*64-1:0] cases_dir;
 
   function automatic integer open_case(input [8*32-1:0] name);
@@ -206,8 +228,125 @@ module tb_gate;
         $display("TEST FAILED gate: %0d shifts in settings.txt", count);
         $finish;
       end
+
+      // every frame of expected.txt carries its own CRC-8
+      for (count = 0; count < frames; count = count + 1) begin
+        if (crc8(expected[count]) !== expected[count][7:0]) begin
+          $display("TEST FAILED gate: CRC-8 of frame %0d of expected.txt is %h, the testbench gives %h",
+                   count, expected[count][7:0], crc8(expected[count]));
+          $finish;
+        end
+      end
     end
   endtask
+
+  task automatic load_decoder_cases;
+    integer file;
+    integer count;
+    integer field;
+    integer character;
+    integer value;
+    integer ignored;
+    reg [1:0] bits[0:DecModes+1];
+    reg [8*1024-1:0] line;
+    reg [8*32-1:0] name;
+    begin
+      file = open_case("dec_params.hex");
+      count = 0;
+      while (!$feof(file)) begin
+        line = 0;
+        if ($fgets(line, file) && count < DecParamWords) begin
+          if ($sscanf(line, "%h", dec_params[count]) == 1) count = count + 1;
+        end
+      end
+      $fclose(file);
+      if (count != DecParamWords) begin
+        $display("TEST FAILED gate: %0d words in dec_params.hex", count);
+        $finish;
+      end
+
+      // per frame: 64 rebuilt activations and err, then the distance bits, the
+      // reconstruction bits and the anomaly bits of modes 0 to 3, each as bit 1 then bit 0
+      file = open_case("expected_dec.txt");
+      character = $fgetc(file);
+      while (character == "#") begin
+        ignored = $fgets(line, file);
+        character = $fgetc(file);
+      end
+      ignored = $ungetc(character, file);
+      for (count = 0; count < frames; count = count + 1) begin
+        for (field = 0; field < 65; field = field + 1) begin
+          if ($fscanf(file, "%d", value) != 1) begin
+            $display("TEST FAILED gate: frame %0d of expected_dec.txt is short", count);
+            $finish;
+          end
+        end
+        for (field = 0; field < DecModes + 2; field = field + 1) begin
+          if ($fscanf(file, "%b", bits[field]) != 1) begin
+            $display("TEST FAILED gate: frame %0d of expected_dec.txt is short", count);
+            $finish;
+          end
+        end
+        // both case files must agree on the distance bits
+        if (bits[0] !== expected[count][117:116]) begin
+          $display("TEST FAILED gate: distance bits of frame %0d differ between the case files",
+                   count);
+          $finish;
+        end
+        dec_anomaly[count] = {bits[5], bits[4], bits[3], bits[2]};
+      end
+      $fclose(file);
+
+      file  = open_case("settings_dec.txt");
+      count = 0;
+      while (!$feof(file)) begin
+        line = 0;
+        if ($fgets(line, file) && $sscanf(line, "%s %d", name, value) == 2) begin
+          case (name)
+            "dec_dense_shift": dec_shifts[0] = value;
+            "dec_conv_shift": dec_shifts[1] = value;
+            default: count = count - 1;
+          endcase
+          count = count + 1;
+        end
+      end
+      $fclose(file);
+      if (count != 2) begin
+        $display("TEST FAILED gate: %0d shifts in settings_dec.txt", count);
+        $finish;
+      end
+    end
+  endtask
+
+  // CRC-8/SMBUS over frame bits 127:8, most significant first
+  function automatic [7:0] crc8(input [127:0] frame);
+    integer i;
+    reg feedback;
+    begin
+      crc8 = 8'h00;
+      for (i = 127; i >= 8; i = i - 1) begin
+        feedback = crc8[7] ^ frame[i];
+        crc8 = {crc8[6:0], 1'b0} ^ (feedback ? 8'h07 : 8'h00);
+      end
+    end
+  endfunction
+
+  // NumPy frame with the anomaly bits of the chosen mode: field t picks bit t of the
+  // result with both fields at that mode
+  function automatic [127:0] expected_frame(input integer index);
+    integer t;
+    reg [1:0] field;
+    reg [2*DecModes-1:0] modes;
+    begin
+      expected_frame = expected[index];
+      modes = dec_anomaly[index];
+      for (t = 0; t < 2; t = t + 1) begin
+        field = anomaly_mode[2*t+:2];
+        expected_frame[116+t] = modes[2*field+t];
+      end
+      expected_frame[7:0] = crc8(expected_frame);
+    end
+  endfunction
 
   // golden words: 16 data bits low, five hamming checks, overall parity on top
   function automatic [21:0] golden_code(input [15:0] data);
@@ -238,6 +377,23 @@ module tb_gate;
 `else
         `BZ_GOLDEN_LOW[address] = code[15:0];
         `BZ_GOLDEN_HIGH[address] = {2'b00, code[21:16]};
+`endif
+      end
+    end
+  endtask
+
+  // decoder word 4,096 + a at golden address a of the decoder's store
+  task automatic deposit_decoder_golden;
+    integer address;
+    reg [21:0] code;
+    begin
+      for (address = 0; address < DecParamWords; address = address + 1) begin
+        code = golden_code(dec_params[address]);
+`ifdef BZ_GATE_RTL
+        dut.u_dec_store.u_golden.mem[address] = code;
+`else
+        `BZ_DEC_GOLDEN_LOW[address] = code[15:0];
+        `BZ_DEC_GOLDEN_HIGH[address] = {2'b00, code[21:16]};
 `endif
       end
     end
@@ -327,6 +483,18 @@ module tb_gate;
     end
   endtask
 
+  task automatic register_read(input [7:0] pointer, output [7:0] data);
+    begin
+      i2c_start();
+      i2c_send({I2cAddress, 1'b0});
+      i2c_send(pointer);
+      i2c_start();
+      i2c_send({I2cAddress, 1'b1});
+      i2c_receive(1'b1, data);
+      i2c_stop();
+    end
+  endtask
+
   // one register written, then the next one read after a repeated start
   task automatic register_write_read(input [7:0] pointer, input [7:0] data, output [7:0] next);
     begin
@@ -366,26 +534,46 @@ module tb_gate;
   end
 
   reg [7:0] status;
+  reg [7:0] status_run;
   integer release_cycle;
   integer mismatches;
+  integer polls;
+  integer mode_cycle;
+  integer differing;
+  reg [127:0] frame_expected;
+  integer mode_value;
 
   // The frame test compares the trigger frame of every case frame (+FRAMES=n takes the
   // first n) with NumPy in all 128 bits, tag and CRC-8 included, and wants its word 0
-  // exactly 32 cycles after input word 3. A missing frame, an unacknowledged byte, a wrong
-  // STATUS, an unknown control output in any cycle after reset or the watchdog fails it.
+  // exactly 32 cycles after input word 3. The decoder runs in ANOMALY_MODE 4'b0110 unless
+  // +ANOMALY_MODE=n names another, so the anomaly bits are those of NumPy's decoder for
+  // that mode, with the CRC-8 formed again over them. A missing frame, an unacknowledged
+  // byte, a wrong STATUS, DEC_SWEPT missing at the first poll, an unknown control output in
+  // any cycle after reset or the watchdog fails it.
   initial begin
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
     if (!$value$plusargs("FRAMES=%d", frames)) frames = CaseFrames;
+    if (!$value$plusargs("ANOMALY_MODE=%d", mode_value)) mode_value = DefaultAnomalyMode;
+    anomaly_mode = mode_value[3:0];
+    decoder_enabled = anomaly_mode[1:0] != 2'd0 || anomaly_mode[3:2] != 2'd0;
     reset_only = $test$plusargs("RESET_ONLY");
     if (frames < 1 || frames > CaseFrames) begin
       $display("TEST FAILED gate: FRAMES must be 1 to %0d", CaseFrames);
       $finish;
     end
+    if (mode_value < 0 || mode_value > 15) begin
+      $display("TEST FAILED gate: ANOMALY_MODE must be 0 to 15");
+      $finish;
+    end
 
-    // a start, repeated start or stop takes 80 cycles, a byte with its acknowledge 576
+    // a start, repeated start or stop takes 80 cycles, a byte with its acknowledge 576;
+    // the decoder adds two writes and up to four STATUS reads
     if (reset_only) cycle_limit = 400;
-    else cycle_limit = 7400 + 4 * frames;
-    if (!reset_only) load_cases();
+    else cycle_limit = 7400 + 4 * frames + (decoder_enabled ? 4600 + SweptPolls * 2600 : 0);
+    if (!reset_only) begin
+      load_cases();
+      load_decoder_cases();
+    end
     for (n = 0; n < CaseFrames; n = n + 1) begin
       captured[n] = 'x;
       first_word_cycle[n] = -1;
@@ -393,7 +581,10 @@ module tb_gate;
 
     // from X with reset low; the golden port is deselected on an edge, then deposited
     wait_cycles(6);
-    if (!reset_only) deposit_golden();
+    if (!reset_only) begin
+      deposit_golden();
+      deposit_decoder_golden();
+    end
     wait_cycles(2);
     @(negedge clk);
     rst_n = 1'b1;
@@ -418,11 +609,38 @@ module tb_gate;
     $display("shifts written at cycle %0d", cycle);
     $fflush();
 
+    // The decoder's sweep starts with the ANOMALY_MODE write and must have read every
+    // word within 2,560 cycles, well before the first STATUS read, so DEC_SWEPT is wanted
+    // at once. Later polls only keep the run going to show how late it came.
+    status_run = StatusRun;
+    if (decoder_enabled) begin
+      register_write(RegAnomalyMode, 1, {36'd0, anomaly_mode});
+      mode_cycle = cycle;
+      register_write(RegDecDenseShift, 2, {dec_shifts[0], dec_shifts[1]});
+      $display("anomaly mode %b and decoder shifts written at cycle %0d", anomaly_mode, cycle);
+      $fflush();
+      polls = 0;
+      status = 8'h00;
+      while (polls < SweptPolls && status[7] !== 1'b1) begin
+        register_read(RegStatus, status);
+        polls = polls + 1;
+        $display("status %b at cycle %0d", status, cycle);
+        $fflush();
+      end
+      if (polls > 1 || status[7] !== 1'b1) begin
+        error("DEC_SWEPT not set at the first STATUS read after the ANOMALY_MODE write");
+        $display("  mode written by cycle %0d, %0d reads", mode_cycle, polls);
+      end
+      if (status !== (StatusDecEnabled | StatusDecSwept))
+        error("STATUS not decoder enabled and swept alone in the configuration state");
+      status_run = StatusRun | StatusDecEnabled | StatusDecSwept;
+    end
+
     // run request, then STATUS at the next address: run state, not locked, nothing pending
     register_write_read(RegCtrl, 8'h01, status);
     $display("status %b at cycle %0d", status, cycle);
     $fflush();
-    if (status !== StatusRun) error("STATUS not run state alone before lock");
+    if (status !== status_run) error("STATUS not run state alone before lock");
 
     // working copy complete before the first frame
     while (cycle - release_cycle < FillCycles + 100) wait_cycles(1);
@@ -445,7 +663,10 @@ module tb_gate;
     wait_cycles(Latency + 8);
 
     mismatches = 0;
+    differing  = 0;
     for (n = 0; n < frames; n = n + 1) begin
+      frame_expected = expected_frame(n);
+      if (frame_expected[117:116] !== expected[n][117:116]) differing = differing + 1;
       if (first_word_cycle[n] < 0) begin
         error("no trigger frame");
         $display("  slot %0d", n);
@@ -454,12 +675,14 @@ module tb_gate;
         $display("  slot %0d: word 0 in cycle %0d, word 3 in cycle %0d", n, first_word_cycle[n],
                  word_three_cycle + 4 * n);
       end
-      if (captured[n] !== expected[n]) begin
+      if (captured[n] !== frame_expected) begin
         mismatches = mismatches + 1;
         if (mismatches <= 10)
-          $display("ERROR slot %0d: frame %h, NumPy %h", n, captured[n], expected[n]);
+          $display("ERROR slot %0d: frame %h, NumPy %h", n, captured[n], frame_expected);
       end
     end
+    $display("gate: anomaly mode %b, %0d of %0d frames with anomaly bits other than the distance bits",
+             anomaly_mode, differing, frames);
     $display("gate: %0d of %0d trigger frames equal to NumPy, %0d cycles with unknown control outputs",
              frames - mismatches, frames, unknown_cycles);
     if (errors == 0 && mismatches == 0 && unknown_cycles == 0)

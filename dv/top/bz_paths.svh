@@ -4,6 +4,16 @@
 // golden sram, one 22-bit codeword per parameter address
 `define BZ_GOLDEN_MEM dut.u_store.u_golden.mem
 
+// golden sram of the decoder's store, indexed by the decoder-local address
+`define BZ_DEC_GOLDEN_MEM dut.u_dec_store.u_golden.mem
+
+// request ports of both golden srams (bz_ram_1p)
+`define BZ_GOLDEN_RAM dut.u_store.u_golden
+`define BZ_DEC_GOLDEN_RAM dut.u_dec_store.u_golden
+
+// decoder, with its rebuilt rows, err and response
+`define BZ_DECODER dut.u_decoder
+
 // latency buffer quarter banks and metadata
 `define BZ_BANK_MEM(q) dut.u_buffer.u_bank[q].u_ram.mem
 `define BZ_META_MEM dut.u_buffer.u_meta.mem

@@ -13,7 +13,9 @@ module bz_tb_cover
     input bz_reg_req_t   reg_req,
     input bz_cfg_t       cfg_copy0,
     input bz_cfg_t       cfg_copy1,
-    input bz_cfg_t       cfg_copy2
+    input bz_cfg_t       cfg_copy2,
+    input bz_events_t    events,
+    input logic          dec_swept
 );
 
   logic cfg_copies_differ;
@@ -67,6 +69,36 @@ module bz_tb_cover
   cov_leave_run_store_busy :
   cover property (@(posedge clk) disable iff (!rst_n)
       run_state && !store_idle ##1 !run_state);
+
+  // a run request made with the decoder enabled before its store has swept, entered later
+  logic request_before_swept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) request_before_swept <= 1'b0;
+    else if (run_state) request_before_swept <= 1'b0;
+    else if (run_request)
+      request_before_swept <= reg_req.wdata[0] && decoder_enabled(cfg_copy0) && !dec_swept;
+  end
+
+  cov_enter_run_waited_for_dec_swept :
+  cover property (@(posedge clk) disable iff (!rst_n) request_before_swept && run_state);
+
+  // the run state with the decoder off and on
+  cov_run_decoder_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) run_state && !decoder_enabled(cfg_copy0));
+
+  cov_run_decoder_enabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      run_state && decoder_enabled(cfg_copy0) && dec_swept);
+
+  // both stores report the same kind of golden error in one cycle
+  cov_golden_corrected_both_stores :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      events.golden_corrected && events.dec_golden_corrected);
+
+  cov_golden_uncorrectable_both_stores :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      events.golden_uncorrectable && events.dec_golden_uncorrectable);
 
   // readout backpressure on a word waiting for transfer
   cov_readout_word_held :

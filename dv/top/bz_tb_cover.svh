@@ -23,7 +23,12 @@ typedef enum int {
   RegisterSnapCrossing = 18,
   RegisterSnapPeriod   = 19,
   RegisterCounter      = 20,
-  RegisterUnmapped     = 21
+  RegisterUnmapped     = 21,
+  RegisterAnomalyMode  = 22,
+  RegisterSticky2      = 23,
+  RegisterDecDense     = 24,
+  RegisterDecConv      = 25,
+  RegisterDecBadAddr   = 26
 } register_e;
 
 typedef enum int {
@@ -33,8 +38,19 @@ typedef enum int {
   RefusedSettingInRun     = 3,
   RefusedWideSettingInRun = 4,
   RefusedLoadInRun        = 5,
-  RefusedLoadOutOfRange   = 6
+  RefusedLoadOutOfRange   = 6,
+  RefusedDecSettingInRun  = 7,
+  RefusedDecLoadInRun     = 8,
+  RefusedLoadAboveDecoder = 9
 } refusal_e;
+
+// how the two scores of a frame came out, with both fields of ANOMALY_MODE in one mode
+typedef enum int {
+  ScoresNeither      = 0,
+  ScoresDistanceOnly = 1,
+  ScoresReconOnly    = 2,
+  ScoresBoth         = 3
+} scores_e;
 
 // verilator lint_off UNUSEDSIGNAL
 class bz_cover;
@@ -68,6 +84,14 @@ class bz_cover;
   bit run_state;
   bit run_pending;
   bit store_busy;
+  bit dec_enabled;
+  bit dec_swept;
+  int unsigned outcome;
+  bit hidden_at_zero;
+  bit hidden_at_max;
+  bit recon_at_zero;
+  bit recon_at_max;
+  bit err_at_max;
   int unsigned bit_ns;
   bit other_address;
   bit glitches;
@@ -204,6 +228,11 @@ class bz_cover;
       bins snap_crossing = {RegisterSnapCrossing};
       bins snap_period = {RegisterSnapPeriod};
       bins unmapped = {RegisterUnmapped};
+      bins anomaly_mode = {RegisterAnomalyMode};
+      bins sticky2 = {RegisterSticky2};
+      bins dec_dense_shift = {RegisterDecDense};
+      bins dec_conv_shift = {RegisterDecConv};
+      bins dec_bad_addr = {RegisterDecBadAddr};
     }
   endgroup
 
@@ -227,6 +256,10 @@ class bz_cover;
       bins param_addr = {RegisterParamAddr};
       bins param_data = {RegisterParamData};
       bins unmapped = {RegisterUnmapped};
+      bins anomaly_mode = {RegisterAnomalyMode};
+      bins sticky2 = {RegisterSticky2};
+      bins dec_dense_shift = {RegisterDecDense};
+      bins dec_conv_shift = {RegisterDecConv};
     }
     read_only: coverpoint read_only {bins ignored = {1};}
   endgroup
@@ -240,6 +273,9 @@ class bz_cover;
       bins wide_setting_in_run = {RefusedWideSettingInRun};
       bins load_in_run = {RefusedLoadInRun};
       bins load_out_of_range = {RefusedLoadOutOfRange};
+      bins decoder_setting_in_run = {RefusedDecSettingInRun};
+      bins decoder_load_in_run = {RefusedDecLoadInRun};
+      bins load_above_decoder = {RefusedLoadAboveDecoder};
     }
   endgroup
 
@@ -248,6 +284,42 @@ class bz_cover;
     run_state: coverpoint run_state {bins set = {1};}
     run_pending: coverpoint run_pending {bins set = {1};}
     store_busy: coverpoint store_busy {bins set = {1};}
+    dec_enabled: coverpoint dec_enabled {
+      bins clear = {0};
+      bins set = {1};
+    }
+    dec_swept: coverpoint dec_swept {bins set = {1};}
+  endgroup
+
+  // anomaly bit t against its distance and reconstruction bits, per mode of its field
+  covergroup anomaly_outcome;
+    outcome: coverpoint outcome {
+      bins distance_neither = {4 * ModeDistance + ScoresNeither};
+      bins distance_distance_only = {4 * ModeDistance + ScoresDistanceOnly};
+      bins distance_recon_only = {4 * ModeDistance + ScoresReconOnly};
+      bins distance_both = {4 * ModeDistance + ScoresBoth};
+      bins reconstruction_neither = {4 * ModeReconstruction + ScoresNeither};
+      bins reconstruction_distance_only = {4 * ModeReconstruction + ScoresDistanceOnly};
+      bins reconstruction_recon_only = {4 * ModeReconstruction + ScoresReconOnly};
+      bins reconstruction_both = {4 * ModeReconstruction + ScoresBoth};
+      bins either_neither = {4 * ModeEither + ScoresNeither};
+      bins either_distance_only = {4 * ModeEither + ScoresDistanceOnly};
+      bins either_recon_only = {4 * ModeEither + ScoresReconOnly};
+      bins either_both = {4 * ModeEither + ScoresBoth};
+      bins both_neither = {4 * ModeBoth + ScoresNeither};
+      bins both_distance_only = {4 * ModeBoth + ScoresDistanceOnly};
+      bins both_recon_only = {4 * ModeBoth + ScoresReconOnly};
+      bins both_both = {4 * ModeBoth + ScoresBoth};
+    }
+  endgroup
+
+  // rebuilt values of a slot on the clamps, and the largest error
+  covergroup decoder_values;
+    hidden_at_zero: coverpoint hidden_at_zero {bins set = {1};}
+    hidden_at_max: coverpoint hidden_at_max {bins set = {1};}
+    recon_at_zero: coverpoint recon_at_zero {bins set = {1};}
+    recon_at_max: coverpoint recon_at_max {bins set = {1};}
+    err_at_max: coverpoint err_at_max {bins set = {1};}
   endgroup
 
   covergroup i2c_transfer;
@@ -296,6 +368,8 @@ class bz_cover;
     scrub_broken_word = new();
     scrub_stale_word = new();
     framer_word_flip = new();
+    anomaly_outcome = new();
+    decoder_values = new();
   endfunction
 
   // fast commands
@@ -423,6 +497,11 @@ class bz_cover;
       RegBadAddr, RegBadAddr + 1: return RegisterBadAddr;
       RegSnapCrossing, RegSnapCrossing + 1: return RegisterSnapCrossing;
       RegSnapPeriod, RegSnapPeriod + 1: return RegisterSnapPeriod;
+      RegAnomalyMode: return RegisterAnomalyMode;
+      RegSticky2: return RegisterSticky2;
+      RegDecDenseShift: return RegisterDecDense;
+      RegDecConvShift: return RegisterDecConv;
+      RegDecBadAddr, RegDecBadAddr + 1: return RegisterDecBadAddr;
       default: return RegisterUnmapped;
     endcase
   endfunction
@@ -430,7 +509,7 @@ class bz_cover;
   function bit wide_register(input register_e name);
     return name inside {RegisterPrbsLen, RegisterPeriodLen, RegisterParamAddr, RegisterParamData,
                         RegisterBadAddr, RegisterSnapCrossing, RegisterSnapPeriod,
-                        RegisterCounter};
+                        RegisterCounter, RegisterDecBadAddr};
   endfunction
 
   function logic [7:0] next_pointer(input logic [7:0] address);
@@ -461,7 +540,7 @@ class bz_cover;
         read_only = register_name inside {RegisterId, RegisterVersion, RegisterStatus,
                                           RegisterParamStatus, RegisterBadAddr,
                                           RegisterSnapCrossing, RegisterSnapPeriod,
-                                          RegisterCounter};
+                                          RegisterCounter, RegisterDecBadAddr};
         register_write.sample();
         case (register_name)
           RegisterLatency: begin
@@ -473,11 +552,17 @@ class bz_cover;
               RegisterAlignLen:
           if (run) refused(RefusedSettingInRun);
           RegisterPrbsLen, RegisterPeriodLen: if (run) refused(RefusedWideSettingInRun);
-          RegisterParamAddr: param_address = int'({data[i][3:0], low});
+          RegisterAnomalyMode, RegisterDecDense, RegisterDecConv:
+          if (run) refused(RefusedDecSettingInRun);
+          RegisterParamAddr: param_address = int'({data[i][4:0], low});
           RegisterParamData: begin
-            if (run) refused(RefusedLoadInRun);
-            else if (param_address >= ParamWords) refused(RefusedLoadOutOfRange);
-            else param_address++;
+            if (run && param_address >= DecParamSpaceBase) refused(RefusedDecLoadInRun);
+            else if (run) refused(RefusedLoadInRun);
+            else if (param_address >= DecParamSpaceBase + DecParamWords)
+              refused(RefusedLoadAboveDecoder);
+            else if (param_address >= ParamWords && param_address < DecParamSpaceBase)
+              refused(RefusedLoadOutOfRange);
+            else param_address = (param_address + 1) % (1 << ParamSpaceWidth);
           end
           default: ;
         endcase
@@ -505,6 +590,8 @@ class bz_cover;
         run_state = data[i][1];
         run_pending = data[i][2];
         store_busy = data[i][5];
+        dec_enabled = data[i][6];
+        dec_swept = data[i][7];
         status_read.sample();
       end
       address = next_pointer(address);
@@ -525,6 +612,23 @@ class bz_cover;
     rewrite_phase = phase;
     if (stale) scrub_stale_word.sample();
     else scrub_broken_word.sample();
+  endfunction
+
+  // anomaly bit of a compared frame with its two scores
+  function void anomaly(input logic [1:0] mode, input bit distance, input bit recon);
+    outcome = 4 * int'(mode) + 2 * int'(recon) + int'(distance);
+    anomaly_outcome.sample();
+  endfunction
+
+  // rebuilt values of one slot found equal to the model
+  function void decoder_slot(input bit hidden_zero, input bit hidden_max, input bit recon_zero,
+                             input bit recon_max, input longint err);
+    hidden_at_zero = hidden_zero;
+    hidden_at_max = hidden_max;
+    recon_at_zero = recon_zero;
+    recon_at_max = recon_max;
+    err_at_max = err == 64 * 255 * 255;
+    decoder_values.sample();
   endfunction
 
   // flip of a framer frame-word copy, by cycle from the one in which its word is on the link

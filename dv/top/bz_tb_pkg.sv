@@ -7,6 +7,17 @@ package bz_tb_pkg;
   localparam int unsigned SlotCycles = 4;
   localparam int unsigned DataRecordWords = 27;
 
+  // STATUS bits
+  localparam int unsigned StatusLocked = 0;
+  localparam int unsigned StatusRun = 1;
+  localparam int unsigned StatusPending = 2;
+  localparam int unsigned StatusStoreBusy = 5;
+  localparam int unsigned StatusDecEnabled = 6;
+  localparam int unsigned StatusDecSwept = 7;
+
+  // largest reconstruction error, every channel 255 away from its rebuilt value
+  localparam longint ErrMax = 64 * 255 * 255;
+
   typedef enum int {
     StateConfig  = 0,
     StateRun     = 1,
@@ -1114,6 +1125,82 @@ package bz_tb_pkg;
       logic [7:0] data[$];
       reg_read(RegStatus, 1, data);
       status = data[0];
+    endtask
+
+    // one or two bytes from a register, low byte first
+    task automatic read_register(input logic [7:0] pointer, input int count, output int value);
+      logic [7:0] data[$];
+      reg_read(pointer, count, data);
+      value = (count > 1) ? int'({data[1], data[0]}) : int'(data[0]);
+    endtask
+
+    // the 17 sticky flags from STICKY0, STICKY1 and STICKY2, read in one transfer
+    task automatic read_sticky(output logic [NumSticky-1:0] flags);
+      logic [7:0] data[$];
+      reg_read(RegSticky0, 4, data);
+      flags = {data[3][0], data[1], data[0]};
+    endtask
+
+    // every sticky flag against the models, with flags of events the models do not see
+    task automatic check_sticky(input logic [NumSticky-1:0] added = '0,
+                                input logic [NumSticky-1:0] ignore = '0);
+      logic [NumSticky-1:0] flags;
+      logic [NumSticky-1:0] expected;
+      read_sticky(flags);
+      expected = regs.flag_value() | added;
+      if (((flags ^ expected) & ~ignore) != 0)
+        error($sformatf("sticky flags %b expected %b (ignored %b)", flags, expected, ignore));
+      else if (!quiet) $display("sticky flags %b as expected", flags);
+    endtask
+
+    // A setting written under traffic takes effect in the block at its byte but in the
+    // model at the end of the transfer, so the frames in flight meanwhile are left open.
+    // The same holds for a load, whose word reaches the working copy after the transfer.
+    function int open_loose();
+      if (lock_cycle < 0) return -1;
+      loose_first.push_back(relative(now()));
+      loose_last.push_back(64'sh7FFF_FFFF_FFFF_FFFF);
+      return loose_last.size() - 1;
+    endfunction
+
+    function void close_loose(input int window);
+      if (window >= 0) loose_last[window] = relative(now());
+    endfunction
+
+    task automatic write_setting(input logic [7:0] pointer, input logic [7:0] data[$]);
+      int window;
+      window = open_loose();
+      reg_write(pointer, data);
+      close_loose(window);
+    endtask
+
+    task automatic load_setting_words(input int first, input logic [15:0] words[$]);
+      int window;
+      window = open_loose();
+      param_load(first, words);
+      close_loose(window);
+    endtask
+
+    // ANOMALY_MODE, bits 1:0 for anomaly bit 0 and bits 3:2 for anomaly bit 1
+    task automatic write_anomaly_mode(input logic [3:0] mode);
+      logic [7:0] data[$];
+      data = {8'(mode)};
+      write_setting(RegAnomalyMode, data);
+    endtask
+
+    task automatic write_dec_shifts(input logic [4:0] dense_shift, input logic [4:0] conv_shift);
+      logic [7:0] data[$];
+      data = {8'(dense_shift), 8'(conv_shift)};
+      write_setting(RegDecDenseShift, data);
+    endtask
+
+    // decoder words by their index in the decoder's store
+    task automatic dec_param_load(input int first, input logic [15:0] words[$]);
+      load_setting_words(DecParamSpaceBase + first, words);
+    endtask
+
+    task automatic dec_param_check(input int first, input int count);
+      param_check(DecParamSpaceBase + first, count);
     endtask
 
     // settings that suit the drawn parameters

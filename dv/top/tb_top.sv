@@ -61,7 +61,9 @@ module tb_top;
       .reg_req    (dut.reg_req),
       .cfg_copy0  (`BZ_TMR_CFG.g_copy[0].value_q),
       .cfg_copy1  (`BZ_TMR_CFG.g_copy[1].value_q),
-      .cfg_copy2  (`BZ_TMR_CFG.g_copy[2].value_q)
+      .cfg_copy2  (`BZ_TMR_CFG.g_copy[2].value_q),
+      .events     (dut.events),
+      .dec_swept  (dut.dec_ws_status.swept)
   );
 
   // golden codewords for deposits
@@ -94,11 +96,24 @@ module tb_top;
     end
   endtask
 
+  // decoder words into the decoder's golden sram, by decoder-local address
+  task automatic deposit_dec_golden(input int first = 0, input int count = DecParamWords);
+    for (int address = first; address < first + count; address++) begin
+      golden_data = env.params.dec_words[address];
+      #1ps;
+      `BZ_DEC_GOLDEN_MEM[address] = golden_code;
+    end
+  endtask
+
   // upset injector
 
   // flip one golden bit, data bits 15:0 and check bits above
   task automatic upset_golden(input int address, input int bit_index);
     `BZ_GOLDEN_MEM[address][bit_index] = ~`BZ_GOLDEN_MEM[address][bit_index];
+  endtask
+
+  task automatic upset_dec_golden(input int address, input int bit_index);
+    `BZ_DEC_GOLDEN_MEM[address][bit_index] = ~`BZ_DEC_GOLDEN_MEM[address][bit_index];
   endtask
 
   task automatic upset_bank(input int quarter, input int row, input int bit_index);
@@ -149,6 +164,27 @@ module tb_top;
     env.wait_cycles(ScrubRoundCycles + 100);
   endtask
 
+  // both stores deposited during reset, then one round of the encoder's store
+  task automatic prepare_both();
+    vif.rst_n = 1'b0;
+    env.wait_cycles(4);
+    deposit_golden();
+    deposit_dec_golden();
+    env.hard_reset(8);
+    env.wait_cycles(ScrubRoundCycles + 100);
+  endtask
+
+  // decoder enabled in the given mode before the run state and the first frame
+  task automatic bring_up_decoder(input int latency, input logic [3:0] mode,
+                                  input longint lock_delay = 100);
+    prepare_both();
+    env.write_settings(latency);
+    env.write_anomaly_mode(mode);
+    env.enter_run();
+    env.start_frames(env.now() + lock_delay);
+    env.wait_until(env.now() + lock_delay + 4);
+  endtask
+
   // default bring-up: settings and run before the first frame
   task automatic bring_up(input int latency, input bit run_before_lock = 1'b1,
                           input longint lock_delay = 100);
@@ -157,6 +193,207 @@ module tb_top;
     if (run_before_lock) env.enter_run();
     env.start_frames(env.now() + lock_delay);
     env.wait_until(env.now() + lock_delay + 4);
+  endtask
+
+  // Decoder probes. Row i of h' is taken in cycle 18+i of its slot, step i of the grid in
+  // cycle 21+i and err in cycle 28, each checked for its valid and index, and the slot is
+  // compared with the chain model once its err is in. Slots of a loose window are skipped.
+  bit dec_probe_on;
+  int unsigned dec_probe_slots;
+  int unsigned dec_probe_mismatches;
+  logic [DenseInputs*DecHiddenWidth-1:0] dec_probe_hidden[longint];
+  logic [NumChannels*ActWidth-1:0] dec_probe_grid[longint];
+  longint dec_probe_err[longint];
+
+  function automatic bit dec_probe_wanted(input longint slot);
+    if (slot < 0 || !env.chain.history.exists(slot) || !env.chain.history[slot].present) return 0;
+    return !env.in_window(env.loose_first, env.loose_last, slot, TriggerLatency - 1);
+  endfunction
+
+  function automatic void dec_probe_compare(input longint slot);
+    bz_enc_result expected;
+    int wrong;
+    bit hidden_zero;
+    bit hidden_max;
+    bit recon_zero;
+    bit recon_max;
+    expected = env.chain.history[slot].enc;
+    wrong = 0;
+    hidden_zero = 0;
+    hidden_max = 0;
+    recon_zero = 0;
+    recon_max = 0;
+    for (int n = 0; n < DenseInputs; n++) begin
+      longint value = longint'(dec_probe_hidden[slot][DecHiddenWidth*n+:DecHiddenWidth]);
+      if (value != expected.hidden[n]) begin
+        if (wrong < 4)
+          env.error($sformatf("decoder slot %0d: h'[%0d] is %0d, model %0d", slot, n, value,
+                              expected.hidden[n]));
+        wrong++;
+      end
+      hidden_zero |= value == 0;
+      hidden_max |= value == 255;
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      longint value = longint'(dec_probe_grid[slot][ActWidth*c+:ActWidth]);
+      if (value != expected.recon_grid[c]) begin
+        if (wrong < 4)
+          env.error($sformatf("decoder slot %0d: x' of channel %0d is %0d, model %0d", slot, c,
+                              value, expected.recon_grid[c]));
+        wrong++;
+      end
+      recon_zero |= value == 0;
+      recon_max |= value == 255;
+    end
+    if (dec_probe_err[slot] != expected.err) begin
+      env.error($sformatf("decoder slot %0d: err is %0d, model %0d", slot, dec_probe_err[slot],
+                          expected.err));
+      wrong++;
+    end
+    dec_probe_slots++;
+    if (wrong > 0) dec_probe_mismatches++;
+    else env.coverage.decoder_slot(hidden_zero, hidden_max, recon_zero, recon_max, expected.err);
+    if (dec_probe_hidden.exists(slot - 2048)) dec_probe_hidden.delete(slot - 2048);
+    if (dec_probe_grid.exists(slot - 2048)) dec_probe_grid.delete(slot - 2048);
+    if (dec_probe_err.exists(slot - 2048)) dec_probe_err.delete(slot - 2048);
+  endfunction
+
+  function automatic void dec_probe_sample(input longint cycle);
+    longint slot;
+    int step;
+
+    // h' row of the slot whose cycle 18 + step this is
+    slot = (cycle - 21) / 4;
+    step = int'((cycle - 21) % 4);
+    if (cycle >= 21 && dec_probe_wanted(slot)) begin
+      if (`BZ_DECODER.hidden.valid !== 1'b1 || `BZ_DECODER.hidden.row !== PhaseWidth'(step))
+        env.error($sformatf("decoder slot %0d: h' row %0d not valid in cycle %0d (valid %b row %0d)",
+                            slot, step, 18 + step, `BZ_DECODER.hidden.valid,
+                            `BZ_DECODER.hidden.row));
+      if (!dec_probe_hidden.exists(slot)) dec_probe_hidden[slot] = 'x;
+      for (int f = 0; f < NumFilters; f++) begin
+        for (int j = 0; j < ConvOutSize; j++) begin
+          dec_probe_hidden[slot][DecHiddenWidth*(16*f+4*step+j)+:DecHiddenWidth] =
+              `BZ_DECODER.hidden.values[4*f+j];
+        end
+      end
+    end
+
+    // grid step of the slot whose cycle 21 + step this is; step i completes rows 2i-1 and
+    // 2i, and step 3 also row 7
+    slot = (cycle - 24) / 4;
+    step = int'((cycle - 24) % 4);
+    if (cycle >= 24 && dec_probe_wanted(slot)) begin
+      if (`BZ_DECODER.grid.valid !== 1'b1 || `BZ_DECODER.grid.step !== PhaseWidth'(step))
+        env.error($sformatf("decoder slot %0d: grid step %0d not valid in cycle %0d (valid %b step %0d)",
+                            slot, step, 21 + step, `BZ_DECODER.grid.valid,
+                            `BZ_DECODER.grid.step));
+      if (!dec_probe_grid.exists(slot)) dec_probe_grid[slot] = 'x;
+      for (int index = 0; index < DecRowsPerStep; index++) begin
+        int row = 2 * step - 1 + index;
+        if (row < 0 || (index == 2 && step != 3)) continue;
+        for (int column = 0; column < GridSize; column++) begin
+          dec_probe_grid[slot][ActWidth*(GridSize*row+column)+:ActWidth] =
+              `BZ_DECODER.grid.rows[index][column];
+        end
+      end
+    end
+
+    // err of the slot whose cycle 28 this is
+    slot = (cycle - 31) / 4;
+    if (cycle >= 31 && (cycle - 31) % 4 == 0 && dec_probe_wanted(slot)) begin
+      if (`BZ_DECODER.rsp_o.valid !== 1'b1)
+        env.error($sformatf("decoder slot %0d: response not valid in cycle 28", slot));
+      dec_probe_err[slot] = longint'(`BZ_DECODER.err_q);
+      if (dec_probe_hidden.exists(slot) && dec_probe_grid.exists(slot)) dec_probe_compare(slot);
+      else env.error($sformatf("decoder slot %0d: rows missing at its err", slot));
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (dec_probe_on && env.lock_cycle >= 0 && env.now() >= env.lock_cycle)
+      dec_probe_sample(env.relative(env.now()));
+  end
+
+  // parity-hit events of the block with the units that raised them, the first few printed
+  int unsigned parity_events_shown;
+
+  always @(negedge clk) begin
+    if (vif.rst_n === 1'b1 && (dut.events.parity_hit === 1'b1 ||
+                               dut.events.dec_parity_hit === 1'b1) && parity_events_shown < 10) begin
+      parity_events_shown++;
+      $display({"parity event in cycle %0d (lock %0d): encoder %b store %b decoder %b ",
+                "decoder store %b buffer %b readout %b others %b, merged %b%b"}, env.now(),
+               env.lock_cycle, dut.encoder_events.parity_hit, dut.store_events.parity_hit,
+               dut.decoder_events.dec_parity_hit, dut.dec_store_events.dec_parity_hit,
+               dut.buffer_events.parity_hit, dut.readout_events.parity_hit,
+               dut.framer_events.parity_hit | dut.timing_events.parity_hit |
+               dut.regfile_events.parity_hit | dut.i2c_events.parity_hit |
+               dut.seu_events.parity_hit, dut.events.parity_hit, dut.events.dec_parity_hit);
+    end
+  end
+
+  // Reads of both golden srams, taken from the request the sram samples at the next edge.
+  // A read of a word listed in golden_clean is classified by its distance from the clean
+  // codeword, which is what the store's GOLDEN_* or DEC_GOLDEN_* counters must show.
+  localparam int EncoderStore = 0;
+  localparam int DecoderStore = 1;
+  logic [GoldenCodeWidth-1:0] golden_clean[2][int];
+  int unsigned golden_single_reads[2];
+  int unsigned golden_double_reads[2];
+  int golden_last_double[2] = '{-1, -1};
+  longint golden_read_cycle[2][int];
+  longint golden_error_cycle[2][int];
+  longint golden_single_cycles[2][$];
+  longint golden_double_cycles[2][$];
+  int unsigned golden_requests[2];
+  bit golden_to_model;
+
+  function automatic void golden_read(input int store, input int address,
+                                      input logic [GoldenCodeWidth-1:0] code);
+    int distance;
+    golden_read_cycle[store][address] = env.now();
+    if (!golden_clean[store].exists(address)) return;
+    distance = $countones(code ^ golden_clean[store][address]);
+    if (distance == 1) begin
+      golden_single_reads[store]++;
+      golden_single_cycles[store].push_back(env.now());
+    end
+    if (distance == 2) begin
+      golden_double_reads[store]++;
+      golden_last_double[store] = address;
+      golden_double_cycles[store].push_back(env.now());
+    end
+    if (distance > 0) golden_error_cycle[store][address] = env.now();
+    if (golden_to_model && (distance == 1 || distance == 2))
+      env.regs.golden_error((store == DecoderStore) ? DecParamSpaceBase + address : address,
+                            distance == 2);
+  endfunction
+
+  always @(negedge clk) begin
+    if (`BZ_GOLDEN_RAM.req_i === 1'b1) begin
+      golden_requests[EncoderStore]++;
+      if (`BZ_GOLDEN_RAM.we_i === 1'b0)
+        golden_read(EncoderStore, int'(`BZ_GOLDEN_RAM.addr_i),
+                    `BZ_GOLDEN_MEM[`BZ_GOLDEN_RAM.addr_i]);
+    end
+    if (`BZ_DEC_GOLDEN_RAM.req_i === 1'b1) begin
+      golden_requests[DecoderStore]++;
+      if (`BZ_DEC_GOLDEN_RAM.we_i === 1'b0)
+        golden_read(DecoderStore, int'(`BZ_DEC_GOLDEN_RAM.addr_i),
+                    `BZ_DEC_GOLDEN_MEM[`BZ_DEC_GOLDEN_RAM.addr_i]);
+    end
+  end
+
+  // clean codeword of a golden word as it stands, before an upset
+  task automatic golden_note_clean(input int store, input int address);
+    golden_clean[store][address] = (store == EncoderStore) ? `BZ_GOLDEN_MEM[address] :
+        `BZ_DEC_GOLDEN_MEM[address];
+  endtask
+
+  task automatic golden_restore(input int store, input int address);
+    if (store == EncoderStore) `BZ_GOLDEN_MEM[address] = golden_clean[store][address];
+    else `BZ_DEC_GOLDEN_MEM[address] = golden_clean[store][address];
   endtask
 
 
@@ -190,6 +427,8 @@ module tb_top;
   `include "tests/test_fast_commands.svh"
   `include "tests/test_counter_reset.svh"
   `include "tests/test_i2c.svh"
+  // each store is loaded in this many parts, one test each
+  localparam int FullLoadParts = 4;
   `include "tests/test_full_load.svh"
   `include "tests/test_upset.svh"
   `include "tests/test_buffer_upset.svh"
@@ -208,6 +447,14 @@ module tb_top;
   `include "tests/test_bank_select_upset.svh"
   `include "tests/test_phase_upset.svh"
   `include "tests/test_framer_word_upset.svh"
+  `include "tests/test_dec_vectors.svh"
+  `include "tests/test_dec_full_scale.svh"
+  `include "tests/test_dec_latency.svh"
+  `include "tests/test_dec_loads.svh"
+  `include "tests/test_dec_enable.svh"
+  `include "tests/test_dec_stores_same_cycle.svh"
+  `include "tests/test_dec_param_upset.svh"
+  `include "tests/test_dec_scrub_same_cycle.svh"
 
   initial begin
     vif.rst_n = 1'b1;
@@ -242,7 +489,6 @@ module tb_top;
       "fast_commands": test_fast_commands();
       "counter_reset": test_counter_reset();
       "i2c": test_i2c();
-      "full_load": test_full_load();
       "upset": test_upset();
       "buffer_upset": test_buffer_upset();
       "lost": test_lost();
@@ -260,6 +506,22 @@ module tb_top;
       "bank_select_upset": test_bank_select_upset();
       "phase_upset": test_phase_upset();
       "framer_word_upset": test_framer_word_upset();
+      "full_load_enc0": test_full_load(EncoderStore, 0, FullLoadParts);
+      "full_load_enc1": test_full_load(EncoderStore, 1, FullLoadParts);
+      "full_load_enc2": test_full_load(EncoderStore, 2, FullLoadParts);
+      "full_load_enc3": test_full_load(EncoderStore, 3, FullLoadParts);
+      "full_load_dec0": test_full_load(DecoderStore, 0, FullLoadParts);
+      "full_load_dec1": test_full_load(DecoderStore, 1, FullLoadParts);
+      "full_load_dec2": test_full_load(DecoderStore, 2, FullLoadParts);
+      "full_load_dec3": test_full_load(DecoderStore, 3, FullLoadParts);
+      "dec_vectors": test_dec_vectors();
+      "dec_full_scale": test_dec_full_scale();
+      "dec_latency": test_dec_latency();
+      "dec_loads": test_dec_loads();
+      "dec_enable": test_dec_enable();
+      "dec_stores_same_cycle": test_dec_stores_same_cycle();
+      "dec_param_upset": test_dec_param_upset();
+      "dec_scrub_same_cycle": test_dec_scrub_same_cycle();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (!verdict) $fatal(1, "test %s returned without a verdict", test_name);

@@ -364,7 +364,8 @@ module bz_weight_store
   // working copy write
   assign write_ctrl_d.valid  = read_good;
   assign write_ctrl_d.scrub  = read_good && read_priority;
-  assign write_ctrl_d.last   = read_good && !read_priority && 32'(read_addr) == LastAddr;
+  // an uncorrectable last word ends the pass too, it is logged and left as it is
+  assign write_ctrl_d.last   = read_scrub && !read_priority && 32'(read_addr) == LastAddr;
   assign write_ctrl_d.addr   = read_addr;
   assign write_data_d.data   = read_word;
   assign write_data_d.parity = word_parity(read_addr, read_word);

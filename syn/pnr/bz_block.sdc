@@ -38,6 +38,10 @@ switch -glob $block {
     # the alignment delay registers the result fields unchanged
     set registered_outputs {latents_o* anomaly_o* esum_o*}
   }
+  bz_dec_error {
+    # the transposed convolution and the activation delay check parity at their outputs
+    set shared_inputs {grid_suspect_i act_error_i*}
+  }
   bz_capture_lane {
     # samples come from the front-end pins, and parameters through the quarter select
     set shared_inputs {sample_i* pedestal_i* gain_i* threshold_i*}

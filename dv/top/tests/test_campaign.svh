@@ -1,5 +1,59 @@
-// first parameter address of a working bank, -1 for a bank the address map does not name
+// parameter word of either store by its software address, decoder words from 4,096
+function automatic logic [ParamDataWidth-1:0] campaign_word(input int address);
+  if (address >= DecParamSpaceBase) return env.params.dec_words[address-DecParamSpaceBase];
+  return env.params.words[address];
+endfunction
+
+function automatic bit campaign_is_word(input int address);
+  return (address >= 0 && address < ParamWords) || (address >= DecParamSpaceBase &&
+                                                    address < DecParamSpaceBase + DecParamWords);
+endfunction
+
+// decoder words into the decoder's golden sram between two clock edges
+task automatic campaign_deposit_decoder(input int first = 0, input int count = DecParamWords);
+  for (int address = first; address < first + count; address++) begin
+    golden_data = env.params.dec_words[address];
+    #1ps;
+    `BZ_DEC_GOLDEN_MEM[address] = golden_code;
+  end
+endtask
+
+// both golden copies deposited during reset, the decoder enabled before the run request,
+// so that the run state waits for the decoder's first round
+task automatic campaign_bring_up_decoder(input int latency, input logic [3:0] mode,
+                                         input bit draw = 1'b1);
+  if (draw) env.params.draw_decoder(seed * 7 + 6);
+  vif.rst_n = 1'b0;
+  env.wait_cycles(4);
+  deposit_golden();
+  campaign_deposit_decoder();
+  env.hard_reset(8);
+  env.wait_cycles(ScrubRoundCycles + 100);
+  env.write_settings(latency);
+  env.write_anomaly_mode(mode);
+  env.enter_run();
+  env.start_frames(env.now() + 100);
+  env.wait_until(env.now() + 104);
+endtask
+
+// first parameter address of a working bank, -1 for a bank the address map does not name;
+// decoder banks are given in the software space, 4,096 above their address in their store
 function automatic int campaign_bank_base(input string bank);
+  for (int f = 0; f < NumFilters; f++) begin
+    if (bank == $sformatf("u_decoder.u_dense.g_group[%0d].u_group.u_weight_bank", f))
+      return DecParamSpaceBase + DecWeightBase + ConvOutSize * ConvOutSize * NumLatents * f;
+    if (bank == $sformatf("u_decoder.u_dense.g_group[%0d].u_group.u_bias_bank", f))
+      return DecParamSpaceBase + DecBiasBase + ConvOutSize * ConvOutSize * f;
+    if (bank == $sformatf("u_decoder.u_tconv.g_filter[%0d].u_filter.u_weight_bank", f))
+      return DecParamSpaceBase + DecConvWeightBase + KernelSize * KernelSize * f;
+  end
+  for (int t = 0; t < NumThresholds; t++) begin
+    if (bank == $sformatf("u_decoder.u_error.g_threshold[%0d].u_low_bank", t))
+      return DecParamSpaceBase + DecRthrBase + 2 * t;
+    if (bank == $sformatf("u_decoder.u_error.g_threshold[%0d].u_high_bank", t))
+      return DecParamSpaceBase + DecRthrBase + 2 * t + 1;
+  end
+  if (bank == "u_decoder.u_tconv.u_bias_bank") return DecParamSpaceBase + DecConvBiasAddr;
   for (int f = 0; f < NumFilters; f++) begin
     if (bank == $sformatf("u_encoder.u_conv.g_filter[%0d].u_filter.u_weight_bank", f))
       return ParamConvWeightBase + KernelSize * KernelSize * f;
@@ -35,7 +89,17 @@ typedef enum int {
 
 function automatic logic [63:0] campaign_peek(input bit working, input int index,
                                               input int address);
-  return working ? upset_peek_flop(index) : upset_peek_memory(index, address);
+  int memory_address;
+  memory_address = (address >= DecParamSpaceBase) ? address - DecParamSpaceBase : address;
+  return working ? upset_peek_flop(index) : upset_peek_memory(index, memory_address);
+endfunction
+
+function automatic bit campaign_in_decoder(input string name);
+  return name.substr(0, 9) == "u_decoder.";
+endfunction
+
+function automatic bit campaign_in_decoder_store(input string name);
+  return name.substr(0, 11) == "u_dec_store.";
 endfunction
 
 function automatic string upset_flop_word_field(input int index);
@@ -85,6 +149,7 @@ longint largest_repair;
 bit traffic_done;
 int campaign_accepts;
 int control_accesses;
+int decoder_readbacks;
 
 // random single upsets over every flop and memory bit of the elaborated design
 task automatic test_campaign();
@@ -102,6 +167,14 @@ task automatic test_campaign();
   int flop_upsets;
   int memory_upsets;
   int watched;
+  int dec_golden_memory;
+  longint decoder_flop_bits;
+  longint decoder_store_flop_bits;
+  int decoder_upsets;
+  int decoder_store_flop_upsets;
+  int decoder_golden_upsets;
+  int decoder_words_watched;
+  logic [3:0] mode;
   campaign_rng = new(seed + 2600);
   campaign_control_rng = new(seed + 2700);
   upsets = 120;
@@ -123,31 +196,55 @@ task automatic test_campaign();
       if (campaign_bank_base(upset_flop_bank[i]) < 0)
         $fatal(1, "campaign: working bank %s is not in the address map", upset_flop_bank[i]);
       flop_address[i] = campaign_bank_base(upset_flop_bank[i]) + upset_flop_word[i];
-      if (flop_address[i] >= ParamWords)
+      if (!campaign_is_word(flop_address[i]) ||
+          (flop_address[i] >= DecParamSpaceBase) != campaign_in_decoder(upset_flop_name[i]))
         $fatal(1, "campaign: %s lies beyond the parameter words", upset_flop_name[i]);
     end
+  end
+  decoder_flop_bits = 0;
+  decoder_store_flop_bits = 0;
+  for (int i = 0; i < UpsetFlops; i++) begin
+    if (campaign_in_decoder(upset_flop_name[i]))
+      decoder_flop_bits += longint'(upset_flop_width[i]);
+    if (campaign_in_decoder_store(upset_flop_name[i]))
+      decoder_store_flop_bits += longint'(upset_flop_width[i]);
   end
   if (flop_prefix[UpsetFlops] != UpsetFlopBits) $fatal(1, "campaign: flop widths do not add up");
   memory_prefix[0] = 0;
   golden_memory = -1;
+  dec_golden_memory = -1;
   for (int i = 0; i < UpsetMemories; i++) begin
     memory_prefix[i+1] = memory_prefix[i] +
         longint'(upset_memory_words[i]) * longint'(upset_memory_width[i]);
     if (upset_memory_name[i] == "u_store.u_golden.mem") golden_memory = i;
+    if (upset_memory_name[i] == "u_dec_store.u_golden.mem") dec_golden_memory = i;
   end
   if (golden_memory < 0) $fatal(1, "campaign: golden memory not found");
+  if (dec_golden_memory < 0) $fatal(1, "campaign: golden memory of the decoder not found");
+  if (decoder_flop_bits == 0 || decoder_store_flop_bits == 0)
+    $fatal(1, "campaign: no flops of the decoder or of its store in the target list");
   $display("campaign: %0d flop registers of %0d bits, %0d memories of %0d bits", UpsetFlops,
            UpsetFlopBits, UpsetMemories, UpsetMemoryBits);
+  $display("campaign: %0d flop bits in the decoder, %0d in its store, %0d golden bits of the decoder",
+           decoder_flop_bits, decoder_store_flop_bits,
+           longint'(upset_memory_words[dec_golden_memory]) *
+           longint'(upset_memory_width[dec_golden_memory]));
+
+  // the decoder takes part in every anomaly bit of some seeds and in one of others
+  mode[1:0] = 2'(1 + campaign_rng.below(3));
+  mode[3:2] = 2'(campaign_rng.below(4));
+  $display("campaign: ANOMALY_MODE %h", mode);
 
   watchdog_limit = 200_000 + longint'(upsets) * longint'(gap_max + 20);
   env.ro_rx.ready_percent = 70;
-  bring_up(64);
+  campaign_bring_up_decoder(64, mode);
   env.upset_mode = 1'b1;
   env.trig_rx.crc_judged = 1'b1;
   env.ro_rx.crc_judged = 1'b1;
   traffic_done = 1'b0;
   campaign_accepts = 0;
   control_accesses = 0;
+  decoder_readbacks = 0;
 
   fork
     // fast commands, a few slots ahead of the grid
@@ -173,12 +270,16 @@ task automatic test_campaign();
       logic [7:0] data[$];
       int unsigned pick;
       while (!traffic_done) begin
-        pick = campaign_control_rng.below(5);
+        pick = campaign_control_rng.below(6);
         if (pick == 0) begin
           env.reg_check(RegLatency, 5);
         end else if (pick == 1) begin
           env.param_check(int'(campaign_control_rng.below(ParamWords - 3)),
                           1 + int'(campaign_control_rng.below(3)));
+        end else if (pick == 5) begin
+          env.param_check(DecParamSpaceBase + int'(campaign_control_rng.below(DecParamWords - 3)),
+                          1 + int'(campaign_control_rng.below(3)));
+          decoder_readbacks++;
         end else if (pick == 2) begin
           data = {8'h00, 8'h00};
           env.reg_write(RegSticky0, data);
@@ -195,6 +296,10 @@ task automatic test_campaign();
   flop_upsets = 0;
   memory_upsets = 0;
   watched = 0;
+  decoder_upsets = 0;
+  decoder_store_flop_upsets = 0;
+  decoder_golden_upsets = 0;
+  decoder_words_watched = 0;
   repaired = 0;
   largest_repair = 0;
 
@@ -296,8 +401,10 @@ task automatic test_campaign();
         memory_address = int'((draw - memory_prefix[index]) / upset_memory_width[index]);
         bit_index = int'((draw - memory_prefix[index]) % upset_memory_width[index]);
         key = $sformatf("%s[%0d]", upset_memory_name[index], memory_address);
-        address = memory_address;
-        if (index != golden_memory || address >= ParamWords) address = -1;
+        address = -1;
+        if (index == golden_memory && memory_address < ParamWords) address = memory_address;
+        if (index == dec_golden_memory && memory_address < DecParamWords)
+          address = DecParamSpaceBase + memory_address;
       end
       tries++;
     end while (tries < 50 && ((busy_until.exists(key) && busy_until[key] > env.now()) ||
@@ -311,11 +418,11 @@ task automatic test_campaign();
       if (in_flop) begin
         watch_index[address] = (upset_flop_word_field(index) == "word_q") ? index :
             upset_flop_partner[index];
-        watch_value[address] = 64'(env.params.words[address]) &
+        watch_value[address] = 64'(campaign_word(address)) &
             ((64'd1 << upset_flop_width[watch_index[address]]) - 1);
       end else begin
         watch_index[address] = index;
-        golden_data = env.params.words[address];
+        golden_data = campaign_word(address);
         #1ps;
         watch_value[address] = 64'(golden_code);
       end
@@ -323,6 +430,7 @@ task automatic test_campaign();
       watch_state[address] = WatchArming;
       address_busy[address] = 1'b1;
       watched++;
+      if (address >= DecParamSpaceBase) decoder_words_watched++;
       while (watch_state[address] == WatchArming) @(negedge clk);
       watch_start[address] = env.now();
       watch_state[address] = WatchFlipped;
@@ -342,11 +450,14 @@ task automatic test_campaign();
     if (in_flop) begin
       text = $sformatf("%s bit %0d", upset_flop_name[index], bit_index);
       flop_upsets++;
+      if (campaign_in_decoder(upset_flop_name[index])) decoder_upsets++;
+      if (campaign_in_decoder_store(upset_flop_name[index])) decoder_store_flop_upsets++;
       flops_hit[index] = 1'b1;
       flop_bits_hit[flop_prefix[index] + longint'(bit_index)] = 1'b1;
     end else begin
       text = $sformatf("%s bit %0d", key, bit_index);
       memory_upsets++;
+      if (index == dec_golden_memory) decoder_golden_upsets++;
       memory_bits_hit[draw] = 1'b1;
     end
     busy_until[key] = env.now() + ScrubRoundCycles;
@@ -373,9 +484,15 @@ task automatic test_campaign();
            env.trig_rx.crc_failures, env.trig_rx.frames, env.flagged_frames);
   $display("campaign: %0d records flagged, %0d with a crc-16 failure and a flag",
            env.flagged_records, env.ro_rx.flagged_crc_failures);
-  $display("campaign: %0d accepts, %0d slow-control accesses, %0d escapes", campaign_accepts,
-           control_accesses, env.escapes);
+  $display("campaign: %0d upsets in the decoder, %0d in the decoder's store (%0d in flops, %0d in golden bits)",
+           decoder_upsets, decoder_store_flop_upsets + decoder_golden_upsets,
+           decoder_store_flop_upsets, decoder_golden_upsets);
+  $display("campaign: %0d decoder words upset and watched for repair", decoder_words_watched);
+  $display("campaign: %0d accepts, %0d slow-control accesses (%0d decoder readbacks), %0d escapes",
+           campaign_accepts, control_accesses, decoder_readbacks, env.escapes);
   if (flop_upsets + memory_upsets != upsets) env.error("not every upset was applied");
+  if (upsets >= 200 && (decoder_upsets == 0 || decoder_golden_upsets == 0))
+    env.error("no upset landed in the decoder or in the decoder's golden copy");
   if (env.trig_rx.crc_failures != 0)
     env.error($sformatf("%0d trigger frames fail crc-8", env.trig_rx.crc_failures));
   pass_or_fail(upsets * gap_min / 4, campaign_accepts / 2);

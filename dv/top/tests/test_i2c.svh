@@ -61,9 +61,9 @@ task automatic test_i2c();
   // read-only and unmapped writes are ignored and not refused
   data = {8'h5A};
   env.reg_write(RegId, data);
-  env.reg_write(8'h06, data);
+  env.reg_write(8'h19, data);
   env.reg_check(RegId, 1);
-  env.reg_check(8'h06, 1);
+  env.reg_check(8'h19, 1);
 
   // a load past the last word in the configuration state
   words = {16'hBEEF};
@@ -103,7 +103,7 @@ task automatic test_i2c();
   env.reg_check(RegCtrl, 1);
 
   // unmapped addresses
-  env.reg_check(8'h06, 2);
-  env.reg_check(8'h50, 4);
+  env.reg_check(8'h19, 2);
+  env.reg_check(8'h52, 4);
   pass_or_fail(0, 0);
 endtask

@@ -31,13 +31,13 @@ int unsigned sw_bad_words;
 event sw_check_banks;
 
 function automatic logic [15:0] sw_mask(input int address);
-  return 16'((32'd1 << param_width(ParamAddrWidth'(address))) - 32'd1);
+  return 16'((32'd1 << map_width(EncoderMap, ParamAddrWidth'(address))) - 32'd1);
 endfunction
 
 function automatic bit sw_word_ok(input int address, input logic [15:0] word, input logic parity,
                                   input logic [15:0] expected);
   return (word & sw_mask(address)) === (expected & sw_mask(address)) &&
-      parity === param_parity(ParamAddrWidth'(address), expected);
+      parity === map_parity(EncoderMap, ParamAddrWidth'(address), expected);
 endfunction
 
 // every word of the banks the upset tests touch, against the model
@@ -133,7 +133,7 @@ task automatic sw_follow_word(input string name, input int point, input sw_fault
   logic held_parity;
   address = SwPointAddress[point];
   held = value;
-  held_parity = param_parity(ParamAddrWidth'(address), value);
+  held_parity = map_parity(EncoderMap, ParamAddrWidth'(address), value);
   if (kind == SwDataBit) held[bit_index] = ~held[bit_index];
   if (kind == SwWordParity) held_parity = ~held_parity;
 
@@ -206,7 +206,7 @@ endtask
 
 function automatic int sw_bit(input bz_rng rng, input sw_fault_e kind, input int address);
   if (kind == SwCtrlCopy) return SwCtrlBitOrder[sw_faults%8];
-  if (kind == SwDataBit) return int'(rng.below(param_width(ParamAddrWidth'(address))));
+  if (kind == SwDataBit) return int'(rng.below(map_width(EncoderMap, ParamAddrWidth'(address))));
   return 0;
 endfunction
 

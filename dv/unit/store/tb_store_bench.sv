@@ -1052,6 +1052,26 @@ module tb_store_bench
     tick(Round + 50);
     @(negedge clk);
     check_pass(enabled_cycle);
+
+    // an uncorrectable last word ends the pass as well
+    @(negedge clk);
+    enable = 1'b0;
+    tick(3);
+    dut.u_golden.mem[Words-1] = encode(model[Words-1]) ^ 22'h000300;
+    clear_logs();
+    swept_rises = 0;
+    @(negedge clk);
+    enable = 1'b1;
+    enabled_cycle = cycle;
+    tick(Round + 50);
+    @(negedge clk);
+    foreach (writes[i]) begin
+      check(32'(writes[i].addr) != Words - 1, "bad last word written");
+    end
+    check(uncorrectable_events == 1, $sformatf("%0d uncorrectable events in the pass",
+                                               uncorrectable_events));
+    check(swept_rises == 1 && status.swept, "swept did not rise after a bad last word");
+    dut.u_golden.mem[Words-1] = encode(model[Words-1]);
     tests_run++;
   endtask
 

@@ -5,8 +5,10 @@ trigger for IHP SG13G2 at 64 MHz. Every calorimeter frame (four 192-bit words, o
 every four cycles) is calibrated, run through a 3x3 convolution and a dense layer to
 16 six-bit latents, scored for anomalies and sent on a 32-bit trigger link exactly 32
 cycles after its last word. Frames wait in a 256-slot latency buffer, and accepted
-ones are read out on a second link. Control state is triplicated, parameters are
-scrubbed from a SECDED golden copy, and datapath registers carry parity.
+ones are read out on a second link. A decoder rebuilds the activation grid from the
+latents, and its squared reconstruction error can set the anomaly bits in place of the
+distance score or together with it. Control state is triplicated, parameters are
+scrubbed from SECDED golden copies, and datapath registers carry parity.
 
 ```
              fe_* (192 b / cycle)
@@ -17,17 +19,25 @@ scrubbed from a SECDED golden copy, and datapath registers carry parity.
    +------------ bz_encoder -------------+    bz_readout <---- bz_latency_buffer
    | bz_capture -> bz_conv -> bz_dense   |     accept ctrl       4 banks + meta
    |      |        -> bz_scorer -> delay |     derandomizer      (SECDED, SRAM)
-   +------|-----------------------|------+     serializer             ^
-          | raw words             | result          |                 |
-          +-----------------------|-----------------|-----------------+
-                                  v                 v
-                           bz_trig_framer       ro_* (32 b, valid/ready)
-                                  |
-                           trig_* (32 b)
+   +------|------------|--------^----|---+     serializer             ^
+          |   latents, |  recon |    | result      |                  |
+          |       acts v        |    |             |                  |
+          |    +-- bz_decoder ---+   |             |                  |
+          |    | dense, trans-   |   |             |                  |
+          |    | posed conv,     |   |             |                  |
+          |    | error           |   |             |                  |
+          |    +-----------------+   |             |                  |
+          | raw words                |             |                  |
+          +--------------------------|-------------|------------------+
+                                     v             v
+                              bz_trig_framer   ro_* (32 b, valid/ready)
+                                     |
+                               trig_* (32 b)
 
-   scl/sda --> bz_i2c_target --> bz_regfile --> bz_weight_store --> parameter flops
-                                     |            golden SRAM,        (bz_param_bank,
-                                 bz_seu_mgr       sweep, queue         parity)
+   scl/sda --> bz_i2c_target --> bz_regfile --> bz_weight_store --> encoder parameter flops
+                                     |          u_store, u_dec_store   (bz_param_bank, parity)
+                                 bz_seu_mgr     golden SRAMs, sweeps,  decoder parameter flops
+                                                queues
 ```
 
 ## Features
@@ -45,6 +55,13 @@ scrubbed from a SECDED golden copy, and datapath registers carry parity.
   load and readback, configuration and run states.
 - Golden parameter copy in SRAM with SECDED, a scrub round of at most 2,560 cycles,
   parity on every working word, and event counters with sticky flags.
+- Decoder from the 16 latents back to the 8x8 grid: a dense layer of 16 to 128 on 512
+  multipliers, a transposed convolution in scatter form on 264 multipliers, and the
+  squared reconstruction error against two 24-bit thresholds. ANOMALY_MODE forms each
+  anomaly bit from the distance score, the reconstruction error, either or both, with
+  the same 32-cycle latency. The decoder's 2,253 words have their own golden SRAM,
+  sweep, counters, sticky flags and bad-address register, and a disabled decoder
+  neither sweeps nor counts.
 
 The ports, formats, registers and error behaviour are specified in
 `doc/interface.rst`. The unit structure and internal timing are in `doc/design.rst`,
@@ -76,7 +93,7 @@ with `read_slang`, SymbiYosys, ccache, Python 3 with NumPy, onnx and onnxruntime
 | `make campaign-long` | the same on seeds 101 to 104 with 1,500 upsets each, outside `make ci` |
 | `make seeds SEEDS="2 3 4 5 6"` | every top-level test on more seeds, outside `make ci` |
 | `make accuracy` | latents of the RTL against the floating-point network |
-| `make top-full_load` | all 2,373 parameter words loaded and read back over I2C at 1 Mbit/s |
+| `make top-full_load_enc0` to `enc3`, `make top-full_load_dec0` to `dec3` | every parameter word of both stores loaded and read back over I2C at 1 Mbit/s, split by address range into eight tests that run side by side |
 | `make mutant-<id>`, `make mutants` | one-line RTL faults against the tests that should catch them (`dv/mutants`) |
 | `make synth` | synthesis to SG13G2 cells mapped for delay at 64 MHz, the triplication check, design-rule repair and pre-placement timing per unit (OpenROAD); `SYNTH_TOP=<unit>` times one unit alone |
 | `make gate` | the netlist of `make synth` in Icarus from X with the project's SRAM models: control outputs known after reset (`GATE_ARGS=+RESET_ONLY`), or the four shifts and the run request over I2C at 1 Mbit/s and the 200 NumPy frames of `dv/tests/cases` compared on the trigger link (`GATE_ARGS=+FRAMES=<n>` takes fewer); `GATE_NETLIST` names another netlist |
