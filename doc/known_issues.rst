@@ -36,13 +36,31 @@ Targets and sign-off
        not exercised at gate level. The frame test passed on the full netlist with
        200 of 200 frames in 3,587 s of Icarus (7,634 cycles, 2.1 GB).
 
-   * - Failing test ``top-dec_param_upset``
-     - After a double-bit error is deposited into one decoder golden word in the run
-       state, DEC_GOLDEN_UNCORRECTABLE rose by 13 over two scrub rounds (seed 1), where
-       one sweep read per round gives 1 to 3. DEC_BAD_ADDR, DEC_PARITY_HITS and the
-       encoder's counters were as expected and the working word kept its value. The
-       cause has not been found. The test stays in ``dv/known_failures.list`` and
-       does not fail ``make ci``.
+   * - Setup slack of the decoder's error stage after placement
+     - ``make pnr PNR_BLOCK=bz_dec_error`` routes the block with 0 DRC, positive hold
+       and the power grid connected, but misses setup by 1.26 ns at the slow corner
+       and 0.50 ns at the fast one (first attempt). The failing path runs from
+       ``act_error_i`` through the parity-hit event to ``events_o`` without a
+       register, and both ports are budgeted half the period because the activation
+       delay's parity check lies before it and the event merge after it. Raising the
+       event from the registered flag of the square stage one cycle later removes the
+       path. Not done yet.
+   * - Decoder layouts not finished
+     - ``make pnr PNR_BLOCK=bz_dec_tconv_filter`` was stopped in detailed routing and
+       ``make pnr PNR_BLOCK=bz_dec_dense_group`` has not been run, so one dense group
+       and one transposed-convolution filter have no layout figures. Both meet 64 MHz
+       before placement (``make synth SYNTH_TOP=<unit>``: +6.84 and +5.26 ns).
+   * - The five encoder and buffer layouts are from release 1.0
+     - The layouts of the latency buffer, capture lane, scorer, convolution filter and
+       dense latent were not repeated. Their modules changed since then only in the
+       parameter banks' width lookup, which gives the same widths.
+   * - ``make ci`` run time not measured on an unloaded machine
+     - ``.ci/run`` passed from a clean clone with an empty HOME in 63 minutes (259 CPU
+       minutes) on an 8-core machine that also ran a gate-level simulation and layouts.
+       The top-level build took 26 minutes on 6 cores, and each of the eight parts of
+       the parameter load about 18 minutes. The aim is about 30 minutes on an unloaded
+       machine. The release 1.0 figures ``make campaign-long`` and ``make seeds`` were
+       not repeated with the decoder.
 
 Design weaknesses
 -----------------

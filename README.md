@@ -117,8 +117,14 @@ on VDD or VSS, and the flow's `check_power_grid` must find every instance of bot
 joined to the grid. Drivers over the platform's fanout limit of 8 are counted and do
 not fail a block. The latency buffer's floorplan checks its pin regions against the
 block's ports and stops when a port bit has no region or a named bit is not a port.
-Capture, convolution and dense layer are far past 40,000 cells, so one slice of each
-is laid out. An input driven by a register of the neighbouring unit is budgeted 20 %
+Capture, convolution, dense layer and the decoder's dense layer and transposed
+convolution are far past 40,000 cells, so one slice of each is laid out. The slice of
+the transposed convolution is one filter with its weights, products and partial sums,
+and the sum across filters, the carried partial sums, the bias and the requantization
+lie outside it. The decoder's error stage and activation delay are laid out whole. The
+activation delay is a shift register without logic between its flops, and its hold is
+repaired to a margin of 0.1 ns instead of 0.2 ns, because repairing every flop to
+0.2 ns takes more buffers than the repair step allows. An input driven by a register of the neighbouring unit is budgeted 20 %
 of the period outside the block, an output caught by a register of the neighbour
 also 20 %, and a port with logic on both sides half the period.
 
@@ -129,45 +135,52 @@ also 20 %, and a port with logic on both sides half the period.
 | `bz_scorer` | whole unit | 19,418 |
 | `bz_conv_filter` | one of the eight filters | 27,688 |
 | `bz_dense_latent` | one of the 16 latents | 33,980 |
+| `bz_dec_dense_group` | one of the eight filter groups of the decoder's dense layer | 38,196 |
+| `bz_dec_tconv_filter` | one of the eight filters of the transposed convolution, without the sum across filters | 14,022 |
+| `bz_dec_error` | whole unit | 10,138 |
+| `bz_dec_act_delay` | whole unit | 7,732 |
 
 ## Release
 
-This is release 1.0. Every figure of the table below was measured on its RTL: `make ci`
-from a clean clone with an empty HOME, `make synth` with the triplication check,
-`make gate` with and without `GATE_ARGS=+RESET_ONLY`, `make campaign-long`,
-`make seeds SEEDS="2 3 4 5 6"` and `make pnr` for every block. The layouts ran before
-the last changes to the weight store and the framer, which are in none of the five
-blocks. The only other source change since then, an addition to `bz_pkg` that no block
-reads, leaves each block's flattened Yosys netlist identical to that of this release.
+Release 1.0 is the design without the decoder. This revision adds the decoder, its
+weight store and the reconstruction score, and fixes review findings of release 1.0.
+Figures marked "release 1.0" in the table below were measured on release 1.0's RTL and
+have not been repeated on this revision. Every other figure was measured on this
+revision's RTL. `make synth`, the gate-level runs and the decoder layouts ran before the
+last change to the weight store, which makes the sweep's decoded read of the last
+word, and no longer only its write, end a pass for the swept flag (one expression).
 
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| latency, word 3 to trigger word 0 | 32 cycles on every frame of every top-level test | 32 cycles, every frame | `make top-latency`, `make top-sustained` |
-| throughput | one frame per slot over 5,000 slots, none lost | one frame per slot | `make top-sustained` |
-| scrub round, word 0 to word 0 | at most 2,560 cycles, proved for every input sequence | at most 2,560 cycles | `make formal-scrub`, `make unit-store` |
-| random single upsets, CI seed | 800 upsets (396 in flops, 404 in SRAM) over 63,803 flop bits in 7,006 registers and 275,200 SRAM bits: no unflagged frame or record in 46,582 frames and 9,318 records, no trigger frame failing CRC-8, 32 cycles on every frame, all 240 upset parameter words repaired, the slowest in 2,371 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
-| random single upsets, four seeds | 6,000 upsets on seeds 101 to 104 (2,993 in flops, 3,007 in SRAM) over 63,803 flop bits in 7,006 registers and 275,200 SRAM bits: no unflagged frame or record in 346,149 frames and 69,292 records, no trigger frame failing CRC-8, 32 cycles on every frame, all 1,635 upset parameter words repaired, the slowest in 2,380 cycles | as above | `make campaign-long` |
-| directed upsets of the trigger frame words | all 384 bits of the three copies of the four frame-word registers flipped one at a time, each word in every cycle of its frame: every one of 9,947 frames equal to the model with a good CRC-8 and no suspect bit, TMR_CORRECTED one higher per flip | every upset outvoted, no frame changed | `make top-framer_word_upset` |
-| directed upsets of the weight store's write register, the bank select copies and the encoder's phase copy | 24 flips in the write register on four used words: a control copy is outvoted and counted once in TMR_CORRECTED, a data or parity flip is written as held and its word flagged at use and repaired in 13 to 16 cycles. 44 flips of bank select copies and 99 of the phase copy are all counted in TMR_CORRECTED with every frame equal to the model | every upset outvoted, or flagged and repaired | `make top-store_write_upset`, `make top-bank_select_upset`, `make top-phase_upset` |
+| latency, word 3 to trigger word 0 | 32 cycles on every frame of every top-level test, in every anomaly mode | 32 cycles, every frame | `make top-latency`, `make top-sustained`, `make top-dec_latency` |
+| throughput | one frame per slot over 5,000 slots in distance mode and 5,200 slots in the reconstruction, either and both modes, none lost | one frame per slot | `make top-sustained`, `make top-dec_latency` |
+| scrub round, word 0 to word 0 | at most 2,560 cycles in both stores, proved for every input sequence with the store enabled | at most 2,560 cycles | `make formal-scrub`, `make formal-scrub_decoder`, `make unit-store` |
+| random single upsets, CI seed | 800 upsets with the decoder enabled (409 in flops, 391 in SRAM) over 110,784 flop bits in 12,627 registers and 331,520 SRAM bits, 141 of them in the decoder and 84 in its store: no unflagged frame or record in 46,780 frames and 9,358 records, no trigger frame failing CRC-8, 32 cycles on every frame, all 269 upset parameter words repaired (120 of them decoder words), the slowest in 2,349 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
+| random single upsets, four seeds | release 1.0: 6,000 upsets on seeds 101 to 104, no unflagged frame or record in 346,149 frames and 69,292 records, all 1,635 upset parameter words repaired, the slowest in 2,380 cycles; not repeated with the decoder | as above | `make campaign-long` |
+| decoder words and datapath registers upset | 13 working words (EW, EB, TW, TB and all four RTHR words) and 240 decoder datapath registers upset with the decoder enabled: every one of 38 frames that read a failing word flagged, every word repaired in at most 14 cycles, 239 of the register upsets hit parity, each with a flagged frame, and the test requires a hit for every flagged frame and a flag for every hit; a golden single and double error in the decoder store counted in DEC_GOLDEN_CORRECTED and DEC_GOLDEN_UNCORRECTABLE and logged in DEC_BAD_ADDR with the encoder counters unchanged; the same upsets with the decoder disabled flag and count nothing | every frame that used a failing word or register flagged, the word repaired within 2,560 cycles, nothing flagged or counted with the decoder disabled | `make top-dec_param_upset` |
+| directed upsets of the trigger frame words | all 384 bits of the three copies of the four frame-word registers flipped one at a time, each word in every cycle of its frame: every one of 10,811 frames equal to the model with a good CRC-8 and no suspect bit, TMR_CORRECTED +384 | every upset outvoted, no frame changed | `make top-framer_word_upset` |
 | latents within 1 LSB of the float network | 100.00% of 160,000 latents (10,000 frames), every RTL latent equal to the NumPy integer encoder | at least 99% | `make accuracy` |
-| line and branch coverage of the RTL | 98.5% of Verilator's points (590 of 599) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
-| cover points of the test plan | 176 of 176 hit, none of the 203 points named in `doc/test_plan.rst` missing from the data | every point hit | `make ci` (coverage-report) |
-| mutants killed | 29 of 30 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; M03, M21, M25 and M29 left the table | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| top-level tests on more seeds | seeds 2, 3, 4, 5 and 6: every one of the 28 top-level tests passes on each seed | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
-| triplicated bits kept as three flops | all 3,089 bits of 348 registers (25 bits constant in all copies) | every bit | `make synth` |
-| synthesized size | 604,239 cells of which 19 are SRAM macros, 9.03 mm2 of standard cells; dense layer 334,925, convolution 133,786, capture 47,007, readout 30,660, weight store 25,219, scorer 15,695, framer 3,580 | | `make synth` |
-| setup slack at 64 MHz, slow corner, before placement | +5.50 ns after design-rule repair, without wires or clock tree (golden SRAM output to the store's read register); hold -0.55 ns before the clock tree | no negative slack | `make synth` |
+| decoder against the NumPy integer model | every rebuilt activation and every err of 10,000 accuracy frames and of the fixed vector set equal, anomaly bits right in all four modes with thresholds just below and at the error | every value equal | `make accuracy`, `make top-dec_vectors`, `make top-dec_full_scale` |
+| rebuilt activations within 1 LSB of the float decoder fed the same latents | 100.00% of 640,000 rebuilt activations (10,000 frames); both reconstruction bits agree with the float decoder on 99.83% of the frames | reported, no target | `make accuracy` |
+| line and branch coverage of the RTL | 98.5% of Verilator's points (730 of 741) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
+| cover points of the test plan | 220 of 220 hit, none of the 250 points named in `doc/test_plan.rst` missing from the data | every point hit | `make ci` (coverage-report) |
+| mutants killed | 39 of 40 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; the ten rows M35 to M44 over the decoder and the units it changed all killed; M03, M21, M25 and M29 left the table | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
+| `make ci` run time | 107 targets passed, 0 failed, in 63 minutes (259 CPU minutes) from a clean clone with an empty HOME on a machine of 8 cores that was also running a gate-level simulation and layouts for most of that time; the top-level build took 26 minutes on 6 cores and each of the eight parameter-load parts about 18. Not measured on an unloaded machine | about 30 minutes | `.ci/run` |
+| top-level tests on more seeds | release 1.0: seeds 2 to 6, every one of the 28 top-level tests passes on each seed; not repeated with the decoder | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
+| triplicated bits kept as three flops | all 4,108 bits of 474 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the decoder's and its store's included | every bit | `make synth` |
+| synthesized size | 1,081,527 cells of which 21 are SRAM macros, 16.03 mm2 of standard cells; encoder dense layer 335,082, decoder dense layer 300,851, convolution 133,884, transposed convolution 132,566, capture 47,076, readout 30,696, weight stores 24,914 (encoder) and 24,282 (decoder), scorer 15,715, error stage 10,204, activation delay 7,732, framer 3,583 | | `make synth` |
+| setup slack at 64 MHz, slow corner, before placement | +5.50 ns after design-rule repair, without wires or clock tree (golden SRAM output to the read register of either store); hold -0.55 ns before the clock tree | no negative slack | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
-| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
-| trigger frames of the gate-level netlist from X | 200 of 200 frames equal to NumPy in all 128 bits, word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 7,634 cycles in 3,587 s of Icarus with 2.1 GB on a machine loaded with layout and test runs | every frame equal, 32 cycles on every frame | `make gate` |
-| layout of the capture lane at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, every supply pin and instance joined to the VDD and VSS grids, setup +0.95 ns slow and +5.16 ns fast, hold +0.41 and +0.19 ns, 3,299 cells; one driver over the fanout limit of 8 | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_capture_lane` |
-| layout of the latency buffer at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, every supply pin and instance joined to the VDD and VSS grids, setup +4.24 ns slow and +6.62 ns fast, hold +0.66 and +0.19 ns, 7,476 cells of which 2,858 tie the macros' test and mask pins, 1.77 x 1.63 mm die; three drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
-| layout of the scorer at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, every supply pin and instance joined to the VDD and VSS grids, setup +1.64 ns slow and +3.45 ns fast, hold +0.48 and +0.20 ns, 20,851 cells; 107 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_scorer` |
-| layout of the convolution filter at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, every supply pin and instance joined to the VDD and VSS grids, setup +4.05 ns slow and +6.28 ns fast, hold +0.48 and +0.20 ns, 22,321 cells; 53 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_conv_filter` |
-| layout of the dense latent at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, every supply pin and instance joined to the VDD and VSS grids, setup +1.00 ns slow and +3.20 ns fast, hold +0.49 and +0.20 ns, 28,446 cells; 125 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dense_latent` |
+| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on the netlist with the decoder | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
+| trigger frames of the gate-level netlist from X | 200 of 200 frames equal to NumPy in all 128 bits with the decoder enabled (ANOMALY_MODE 0x6, either on bit 0 and reconstruction on bit 1, so that 107 frames carry anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 14,594 cycles in 3,482 s of Icarus with 3.8 GB on a loaded machine | every frame equal, 32 cycles on every frame | `make gate` |
+| layouts of the capture lane, latency buffer, scorer, convolution filter and dense latent | release 1.0: every block routed with 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, positive setup and hold at both corners (setup +0.95 to +4.24 ns slow, hold +0.19 to +0.20 ns fast at worst); since then these modules changed only in the parameter banks' width lookup, which gives the same widths; not repeated | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=<block>` |
+| layout of the decoder's activation delay at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.57 ns slow and +6.48 ns fast, hold +0.33 and +0.13 ns, 8,860 cells; 148 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_act_delay` |
+| layout of the decoder's error stage at 64 MHz | routed, 0 DRC, 0 unrouted, power grid connected, hold +0.47 and +0.18 ns, but setup -1.26 ns slow and -0.50 ns fast on the path from the activation delay's parity verdict to the parity event, 14,478 cells: target missed, see known issues | as above | `make pnr PNR_BLOCK=bz_dec_error` |
+| layouts of a dense group and a transposed-convolution filter of the decoder | not finished, see known issues; before placement +6.84 and +5.26 ns | as above | `make pnr PNR_BLOCK=bz_dec_dense_group`, `make pnr PNR_BLOCK=bz_dec_tconv_filter` |
 
 The proofs of `make formal` are complete (k-induction or PDR), not bounded: one
 upset copy never changes a voted output, the accept path neither loses nor
-duplicates an entry and keeps order with drops, and the scrub round bound.
+duplicates an entry and keeps order with drops, and the scrub round bound of both
+stores.
