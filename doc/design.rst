@@ -397,7 +397,9 @@ the same cycle. It takes 2,613 flops, against 2,649 for five slot entries writte
 with their pointer. Each stage forms its parity again from its input, so an upset seen in
 one stage would leave the next with good parity. Every word therefore carries a flag in
 the parity groups of its data, set once any stage that the word has passed fails parity.
-The flag and the parity of the last stage mark the slot suspect when the rows are used.
+The flag and the parity of the last stage mark the slot suspect when the rows are used,
+and the error stage raises the parity-hit event of such a use from a ``bz_tmr_reg`` one
+cycle later, so no path runs from the activation delay's parity to the event merge.
 The half stage's copy of row 7 is never used.
 
 The units register their own parity reports, and ``bz_decoder`` merges them into its

@@ -146,6 +146,23 @@ module bz_dec_error
       .mismatch_o(square_ctl_mismatch)
   );
 
+  // the parity event of a used activation word is raised from a register, so that no
+  // path runs from the activation delay's parity through this unit to the event merge
+  logic act_hit_q;
+  logic act_hit_mismatch;
+
+  bz_tmr_reg #(
+      .T(logic),
+      .ResetValue(1'b0)
+  ) u_act_hit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (act_error_used),
+      .q_o       (act_hit_q),
+      .mismatch_o(act_hit_mismatch)
+  );
+
   // row sums as balanced trees, then their sum
   logic [StepSumWidth-1:0] step_sum_d;
   logic [StepSumWidth-1:0] step_sum_q;
@@ -329,11 +346,11 @@ module bz_dec_error
 
   always_comb begin
     events_o = '0;
-    events_o.parity_hit = act_error_used || threshold_error_used ||
+    events_o.parity_hit = act_hit_q || threshold_error_used ||
         (square_ctl_q.valid && square_error) || (sum_ctl_q.valid && step_sum_error) ||
         acc_error_used || (result_ctl_q.valid && result_error);
-    events_o.tmr_mismatch = square_ctl_mismatch || sum_ctl_mismatch || acc_ctl_mismatch ||
-        result_ctl_mismatch || hit_mismatch || (|threshold_mismatch);
+    events_o.tmr_mismatch = square_ctl_mismatch || act_hit_mismatch || sum_ctl_mismatch ||
+        acc_ctl_mismatch || result_ctl_mismatch || hit_mismatch || (|threshold_mismatch);
   end
 
 `ifndef SYNTHESIS
