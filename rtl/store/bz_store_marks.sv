@@ -176,14 +176,18 @@ module bz_store_marks
     if (!rst_voted_ni) begin
       bad_q <= '0;
     end else begin
+      // the test of the group's enables only lets simulation skip idle groups, each bit's
+      // condition below is the same without it
       for (int g = 0; g < MarkGroups; g++) begin
-        for (int i = 0; i < MarkGroupSize; i++) begin
-          if (g * MarkGroupSize + i < Words) begin
-            if (set_enable[g] && set_copy[g].offset == offset_t'(i)) begin
-              bad_q[g*MarkGroupSize+i] <= set_copy[g].value;
-            end
-            if (clear_enable[g] && clear_copy[g].offset == offset_t'(i)) begin
-              bad_q[g*MarkGroupSize+i] <= 1'b0;
+        if (set_enable[g] || clear_enable[g]) begin
+          for (int i = 0; i < MarkGroupSize; i++) begin
+            if (g * MarkGroupSize + i < Words) begin
+              if (set_enable[g] && set_copy[g].offset == offset_t'(i)) begin
+                bad_q[g*MarkGroupSize+i] <= set_copy[g].value;
+              end
+              if (clear_enable[g] && clear_copy[g].offset == offset_t'(i)) begin
+                bad_q[g*MarkGroupSize+i] <= 1'b0;
+              end
             end
           end
         end
