@@ -335,7 +335,10 @@ of use every copy is compared with the row in ``u_in_ctl``, and a wrong copy mar
 that row suspect and counts as a parity hit. The bias of the row is selected by the
 triplicated row of the second adder stage. The first failing weight of the row is
 reported with its decoder address 256f + 64i + 16j + k, ahead of a failing bias in the
-same cycle, from the group's ``bz_tmr_reg`` ``u_hit`` one cycle after its use.
+same cycle, from the group's ``bz_tmr_reg`` ``u_hit`` one cycle after its use. The
+group's parity event is raised from the ``bz_tmr_reg`` ``u_parity_event`` in the same
+cycle as the report, so that no path runs from the selects through the bank's parity
+to the event merge.
 ``hidden_suspect_o`` covers one row. It is set when a weight or bias of that row
 failed parity, a select copy was wrong, or a register holding the row, the latent
 register included, failed parity.

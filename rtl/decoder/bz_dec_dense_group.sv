@@ -450,16 +450,36 @@ module bz_dec_dense_group
       .mismatch_o(hit_mismatch)
   );
 
-  // events, a wrong select copy counts with the parity hits
+  // Events, a wrong select copy counts with the parity hits. The parity event is raised
+  // from a register one cycle later, so that no path runs from the row selects through
+  // the bank's parity to the event merge outside the group.
+  logic parity_event_d;
+  logic parity_event_q;
+  logic parity_event_mismatch;
+
+  assign parity_event_d = weight_error_used || bias_error_used || select_error_used ||
+      (in_ctl_q.valid && latent_error) || (product_ctl_q.valid && product_error) ||
+      (partial_ctl_q.valid && partial_error) || (sum_ctl_q.valid && sum_error) ||
+      (out_ctl_q.valid && hidden_error);
+
+  bz_tmr_reg #(
+      .T(logic),
+      .ResetValue(1'b0)
+  ) u_parity_event (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (parity_event_d),
+      .q_o       (parity_event_q),
+      .mismatch_o(parity_event_mismatch)
+  );
+
   always_comb begin
     events_o = '0;
-    events_o.parity_hit = weight_error_used || bias_error_used || select_error_used ||
-        (in_ctl_q.valid && latent_error) || (product_ctl_q.valid && product_error) ||
-        (partial_ctl_q.valid && partial_error) || (sum_ctl_q.valid && sum_error) ||
-        (out_ctl_q.valid && hidden_error);
-    events_o.tmr_mismatch = in_ctl_mismatch || product_ctl_mismatch || partial_ctl_mismatch ||
-        sum_ctl_mismatch || out_ctl_mismatch || shift_mismatch || hit_mismatch ||
-        weight_bank_mismatch || bias_bank_mismatch;
+    events_o.parity_hit = parity_event_q;
+    events_o.tmr_mismatch = parity_event_mismatch || in_ctl_mismatch || product_ctl_mismatch ||
+        partial_ctl_mismatch || sum_ctl_mismatch || out_ctl_mismatch || shift_mismatch ||
+        hit_mismatch || weight_bank_mismatch || bias_bank_mismatch;
   end
 
 `ifndef SYNTHESIS
