@@ -13,6 +13,9 @@ UNIT_CFLAGS ?= -O0
 # take longer at -O1 than the rest of the model, and runs once, so it is built without
 # optimization
 TOP_OPT ?= OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
+# the top's C++ is compiled in many small groups rather than one per core, so that no
+# single group keeps the build waiting after the others are done
+TOP_GROUPS ?= 48
 VERILATOR_SIM := $(VERILATOR) --binary --timing --assert \
 	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 SIM_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED)
@@ -62,7 +65,8 @@ top-build:
 	python3 scripts/upset_targets.py --flops $(UPSET_DIR)/flops.json --arrays $(UPSET_DIR)/arrays.json \
 		--list $(UPSET_DIR)/targets.txt --include $(UPSET_DIR)/bz_upset_targets.svh
 	@rm -f $(UPSET_DIR)/flops.json $(UPSET_DIR)/arrays.json
-	$(VERILATOR_SIM) -j $(TOP_JOBS) -MAKEFLAGS "$(TOP_OPT)" -f dv/top/files.f +incdir+$(UPSET_DIR) --top-module tb_top \
+	$(VERILATOR_SIM) -j $(TOP_JOBS) --output-groups $(TOP_GROUPS) -MAKEFLAGS "$(TOP_OPT)" \
+		-f dv/top/files.f +incdir+$(UPSET_DIR) --top-module tb_top \
 		-Mdir $(BUILD)/top -o Vtb > $(BUILD)/top/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/top/build.log; exit 1; }
 

@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import os
 import re
 import sys
 
@@ -70,7 +71,234 @@ def sv_string(text):
     return '"' + text.replace("\\", "\\\\").replace('"', '\\"') + '"'
 
 
-def write_include(path, registers, memories):
+# flops served by one process
+PART_SIZE = 128
+
+SERVER_HEADER = """\
+// The routines below hand their request to a server process, one for every PART_SIZE
+// flops and one for the memories. The case statements are then compiled once, as many
+// small coroutines, and not into every process that calls a routine, which made one
+// coroutine of several hundred thousand lines. A caller holds upset_busy from its
+// request to its answer, and the server answers in the same time step. Every server
+// waits on the one request count, since a condition of its own in each would be
+// evaluated in every time step, and a server that was woken late skips a request
+// already answered.
+typedef enum int {
+  UpsetFlip,
+  UpsetPeek,
+  UpsetWindow
+} upset_op_e;
+
+bit upset_busy = 1'b0;
+int unsigned upset_requests = 0;
+int unsigned upset_answers = 0;
+int upset_part;
+upset_op_e upset_op;
+int upset_index;
+int upset_address;
+int upset_bit;
+logic [63:0] upset_value;
+
+task automatic upset_serve(input int part, input upset_op_e op, input int index,
+                           input int address, input int bit_index, output logic [63:0] value);
+  while (upset_busy) @(upset_busy);
+  upset_busy = 1'b1;
+  upset_part = part;
+  upset_op = op;
+  upset_index = index;
+  upset_address = address;
+  upset_bit = bit_index;
+  upset_requests++;
+  wait (upset_answers == upset_requests);
+  value = upset_value;
+  upset_busy = 1'b0;
+endtask
+
+task automatic upset_check_flop(input int index);
+  if (index < 0 || index >= UpsetFlops) $fatal(1, "no flop %0d", index);
+endtask
+
+task automatic upset_check_memory(input int index);
+  if (index < 0 || index >= UpsetMemories) $fatal(1, "no memory %0d", index);
+endtask
+
+task automatic upset_flip_flop(input int index, input int bit_index);
+  logic [63:0] unused;
+  upset_check_flop(index);
+  upset_serve(index / UpsetPartSize, UpsetFlip, index, 0, bit_index, unused);
+endtask
+
+// value of a register of at most 64 bits, for the repair watch
+task automatic upset_peek_flop(input int index, output logic [63:0] value);
+  upset_check_flop(index);
+  upset_serve(index / UpsetPartSize, UpsetPeek, index, 0, 0, value);
+endtask
+
+// the 64 bits around a bit, read before and after a flip to prove it hit that bit
+task automatic upset_window_flop(input int index, input int bit_index,
+                                 output logic [63:0] value);
+  upset_check_flop(index);
+  upset_serve(index / UpsetPartSize, UpsetWindow, index, 0, bit_index, value);
+endtask
+
+task automatic upset_flip_memory(input int index, input int address, input int bit_index);
+  logic [63:0] unused;
+  upset_check_memory(index);
+  upset_serve(UpsetFlopParts, UpsetFlip, index, address, bit_index, unused);
+endtask
+
+task automatic upset_peek_memory(input int index, input int address, output logic [63:0] value);
+  upset_check_memory(index);
+  upset_serve(UpsetFlopParts, UpsetPeek, index, address, 0, value);
+endtask
+
+task automatic upset_window_memory(input int index, input int address, input int bit_index,
+                                   output logic [63:0] value);
+  upset_check_memory(index);
+  upset_serve(UpsetFlopParts, UpsetWindow, index, address, bit_index, value);
+endtask
+"""
+
+
+def server(part, flips, peeks, windows, what):
+    """one server process: the flip, peek and window cases of one part"""
+    lines = [
+        "upset_value = 'x;",
+        "case (upset_op)",
+        "  UpsetFlip: begin",
+        "    case (upset_index)",
+    ]
+    lines += [f"      {index}: {statement}" for index, statement in flips]
+    lines += [
+        f"      default: $fatal(1, \"no {what} %0d\", upset_index);",
+        "    endcase",
+        "  end",
+        "  UpsetPeek: begin",
+        "    case (upset_index)",
+    ]
+    lines += [f"      {index}: {statement}" for index, statement in peeks]
+    lines += [
+        f"      default: $fatal(1, \"no peek of {what} %0d\", upset_index);",
+        "    endcase",
+        "  end",
+        "  default: begin",
+        "    case (upset_index)",
+    ]
+    lines += [f"      {index}: {statement}" for index, statement in windows]
+    lines += [
+        f"      default: $fatal(1, \"no window of {what} %0d\", upset_index);",
+        "    endcase",
+        "  end",
+        "endcase",
+        "upset_answers = upset_requests;",
+    ]
+    return [
+        "initial begin",
+        "  forever begin",
+        "    @(upset_requests);",
+        f"    if (upset_part == {part} && upset_answers != upset_requests) begin",
+    ] + ["      " + line for line in lines] + [
+        "    end",
+        "  end",
+        "end",
+        "",
+    ]
+
+
+def servers(names, registers, memory_names, memories):
+    parts = (len(names) + PART_SIZE - 1) // PART_SIZE
+    lines = [
+        f"localparam int UpsetPartSize = {PART_SIZE};",
+        f"localparam int UpsetFlopParts = {parts};",
+        "",
+    ]
+    lines += SERVER_HEADER.replace("PART_SIZE", str(PART_SIZE)).splitlines()
+    lines.append("")
+    for part in range(parts):
+        flips = []
+        peeks = []
+        windows = []
+        for index in range(part * PART_SIZE, min(len(names), (part + 1) * PART_SIZE)):
+            name = names[index]
+            bits = RANGE_PATTERN.match(name)
+            if bits:
+                flips.append((index, f"dut.{bits['base']}[{bits['low']} + upset_bit] ^= 1'b1;"))
+            elif registers[name] == 1:
+                flips.append((index, f"dut.{name} ^= 1'b1;"))
+            else:
+                flips.append((index, f"`BZ_UPSET_FLIP(dut.{name}, upset_bit)"))
+            if registers[name] <= 64:
+                peeks.append((index, f"upset_value = 64'($bits(dut.{name})'(dut.{name}));"))
+            windows.append((index, f"`BZ_UPSET_WINDOW(dut.{name}, upset_bit)"))
+        lines += server(part, flips, peeks, windows, "flop")
+    flips = []
+    peeks = []
+    windows = []
+    for index, name in enumerate(memory_names):
+        flips.append((index, f"`BZ_UPSET_FLIP(dut.{name}[upset_address], upset_bit)"))
+        if memories[name][1] <= 64:
+            peeks.append((index, f"upset_value = 64'(dut.{name}[upset_address]);"))
+        windows.append((index, f"`BZ_UPSET_WINDOW(dut.{name}[upset_address], upset_bit)"))
+    lines += server(parts, flips, peeks, windows, "memory")
+    return lines
+
+
+def name_checksum(names):
+    """the reader's checksum of the flop names, one line each"""
+    checksum = 0
+    for name in names:
+        for byte in name.encode() + b"\n":
+            checksum = (checksum * 31 + byte) & 0xFFFFFFFF
+    return checksum
+
+
+NAME_READER = """\
+// flop names from the target list, checked against the widths and memories built in
+initial begin : upset_read_list
+  int file;
+  int flops;
+  int memories;
+  string line;
+  string kind;
+  string name;
+  int first;
+  int second;
+  int unsigned checksum;
+  file = $fopen(UpsetListFile, "r");
+  if (file == 0) $fatal(1, "cannot open the upset target list %s", UpsetListFile);
+  flops = 0;
+  memories = 0;
+  checksum = 0;
+  while ($fgets(line, file) > 0) begin
+    if ($sscanf(line, "%s", kind) != 1) $fatal(1, "upset target list: empty line");
+    if (kind == "flop" && $sscanf(line, "%s %s %d", kind, name, first) == 3 &&
+        flops < UpsetFlops && first == upset_flop_width[flops]) begin
+      upset_flop_name[flops] = name;
+      for (int i = 0; i < name.len(); i++) checksum = checksum * 31 + 32'(name[i]);
+      checksum = checksum * 31 + 10;
+      upset_flop_bank[flops] = (upset_flop_bank_index[flops] >= 0) ?
+          upset_bank_name[upset_flop_bank_index[flops]] : "";
+      flops++;
+    end else if (kind == "memory" && $sscanf(line, "%s %s %d %d", kind, name, first, second) == 4 &&
+                 memories < UpsetMemories &&
+                 name == upset_memory_name[memories] && first == upset_memory_words[memories] &&
+                 second == upset_memory_width[memories]) begin
+      memories++;
+    end else begin
+      $fatal(1, "upset target list: line %s does not match the build", line);
+    end
+  end
+  $fclose(file);
+  if (flops != UpsetFlops || memories != UpsetMemories)
+    $fatal(1, "upset target list: %0d flops and %0d memories, the build has %0d and %0d", flops,
+           memories, UpsetFlops, UpsetMemories);
+  if (checksum != UpsetNameChecksum)
+    $fatal(1, "upset target list: the flop names are not those of the build");
+end
+"""
+
+
+def write_include(path, list_path, registers, memories):
     names = sorted(registers)
     memory_names = sorted(memories)
     index_of = {name: index for index, name in enumerate(names)}
@@ -88,13 +316,15 @@ def write_include(path, registers, memories):
         "",
         "`define BZ_UPSET_FLIP(target, bit_index) target[bit_index] ^= 1'b1;",
         "`define BZ_UPSET_WINDOW(target, bit_index) \\",
-        "  return 64'($bits(target)'(target) >> ((bit_index) / 64 * 64));",
+        "  upset_value = 64'($bits(target)'(target) >> ((bit_index) / 64 * 64));",
         "",
     ]
 
-    lines.append("string upset_flop_name[UpsetFlops] = '{")
-    lines.append(",\n".join(f"  {sv_string(name)}" for name in names))
-    lines.append("};")
+    # The flop names are read from the target list at time 0: as 12,630 string constants
+    # they made one initialization function that took longer to compile than the design.
+    lines.append(f"localparam string UpsetListFile = {sv_string(list_path)};")
+    lines.append(f"localparam int unsigned UpsetNameChecksum = {name_checksum(names)};")
+    lines.append("string upset_flop_name[UpsetFlops];")
     lines.append("int upset_flop_width[UpsetFlops] = '{")
     lines.append(",\n".join(f"  {registers[name]}" for name in names))
     lines.append("};")
@@ -117,9 +347,16 @@ def write_include(path, registers, memories):
             banks.append("")
             words.append(-1)
             partners.append(-1)
-    lines.append("string upset_flop_bank[UpsetFlops] = '{")
-    lines.append(",\n".join(f"  {sv_string(bank)}" for bank in banks))
+    bank_names = sorted(set(bank for bank in banks if bank))
+    bank_index = {bank: index for index, bank in enumerate(bank_names)}
+    lines.append(f"localparam int UpsetBanks = {len(bank_names)};")
+    lines.append("string upset_bank_name[UpsetBanks] = '{")
+    lines.append(",\n".join(f"  {sv_string(bank)}" for bank in bank_names))
     lines.append("};")
+    lines.append("int upset_flop_bank_index[UpsetFlops] = '{")
+    lines.append(",\n".join(f"  {bank_index[bank] if bank else -1}" for bank in banks))
+    lines.append("};")
+    lines.append("string upset_flop_bank[UpsetFlops];")
     lines.append("int upset_flop_word[UpsetFlops] = '{")
     lines.append(",\n".join(f"  {word}" for word in words))
     lines.append("};")
@@ -139,70 +376,9 @@ def write_include(path, registers, memories):
     lines.append("};")
     lines.append("")
 
-    lines.append("task automatic upset_flip_flop(input int index, input int bit_index);")
-    lines.append("  case (index)")
-    for index, name in enumerate(names):
-        part = RANGE_PATTERN.match(name)
-        if part:
-            lines.append(f"    {index}: dut.{part['base']}[{part['low']} + bit_index] ^= 1'b1;")
-        elif registers[name] == 1:
-            lines.append(f"    {index}: dut.{name} ^= 1'b1;")
-        else:
-            lines.append(f"    {index}: `BZ_UPSET_FLIP(dut.{name}, bit_index)")
-    lines.append("    default: $fatal(1, \"no flop %0d\", index);")
-    lines.append("  endcase")
-    lines.append("endtask")
+    lines.extend(NAME_READER.splitlines())
     lines.append("")
-
-    # values of narrow registers, for the repair watch
-    lines.append("function automatic logic [63:0] upset_peek_flop(input int index);")
-    lines.append("  case (index)")
-    for index, name in enumerate(names):
-        if registers[name] <= 64:
-            lines.append(f"    {index}: return 64'($bits(dut.{name})'(dut.{name}));")
-    lines.append("    default: return 'x;")
-    lines.append("  endcase")
-    lines.append("endfunction")
-    lines.append("")
-
-    # the 64 bits around a bit, read before and after a flip to prove it hit that bit
-    lines.append("function automatic logic [63:0] upset_window_flop(input int index, input int bit_index);")
-    lines.append("  case (index)")
-    for index, name in enumerate(names):
-        lines.append(f"    {index}: `BZ_UPSET_WINDOW(dut.{name}, bit_index)")
-    lines.append("    default: return 'x;")
-    lines.append("  endcase")
-    lines.append("endfunction")
-    lines.append("")
-
-    lines.append("function automatic logic [63:0] upset_window_memory(input int index, input int address,")
-    lines.append("                                                   input int bit_index);")
-    lines.append("  case (index)")
-    for index, name in enumerate(memory_names):
-        lines.append(f"    {index}: `BZ_UPSET_WINDOW(dut.{name}[address], bit_index)")
-    lines.append("    default: return 'x;")
-    lines.append("  endcase")
-    lines.append("endfunction")
-    lines.append("")
-
-    lines.append("task automatic upset_flip_memory(input int index, input int address, input int bit_index);")
-    lines.append("  case (index)")
-    for index, name in enumerate(memory_names):
-        lines.append(f"    {index}: `BZ_UPSET_FLIP(dut.{name}[address], bit_index)")
-    lines.append("    default: $fatal(1, \"no memory %0d\", index);")
-    lines.append("  endcase")
-    lines.append("endtask")
-    lines.append("")
-
-    lines.append("function automatic logic [63:0] upset_peek_memory(input int index, input int address);")
-    lines.append("  case (index)")
-    for index, name in enumerate(memory_names):
-        if memories[name][1] <= 64:
-            lines.append(f"    {index}: return 64'(dut.{name}[address]);")
-    lines.append("    default: return 'x;")
-    lines.append("  endcase")
-    lines.append("endfunction")
-    lines.append("")
+    lines.extend(servers(names, registers, memory_names, memories))
     lines.append("`undef BZ_UPSET_FLIP")
     lines.append("`undef BZ_UPSET_WINDOW")
     lines.append("/* verilator coverage_on */")
@@ -245,7 +421,7 @@ def main():
         for name in sorted(memories):
             words, width = memories[name]
             handle.write(f"memory {name} {words} {width}\n")
-    write_include(arguments.include, shipped, memories)
+    write_include(arguments.include, os.path.abspath(arguments.list), shipped, memories)
     simulation_only = len(set(simulated) - set(shipped))
     print(f"upset targets: {len(shipped)} flop registers of {sum(shipped.values())} bits, "
           f"{len(memories)} memories of {sum(w * b for w, b in memories.values())} bits, "

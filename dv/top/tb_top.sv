@@ -456,7 +456,87 @@ module tb_top;
   `include "tests/test_dec_param_upset.svh"
   `include "tests/test_dec_scrub_same_cycle.svh"
 
+  // Each test runs in a process of its own, so that the simulator compiles every test as a
+  // coroutine of its own and not all of them as one.
+  string test_names[$];
+  bit test_start;
+
+`define BZ_TEST(name, call) \
+  initial begin \
+    test_names.push_back(name); \
+    wait (test_start); \
+    if (test_name == name) begin \
+      call; \
+      if (!verdict) $fatal(1, "test %s returned without a verdict", test_name); \
+    end \
+  end
+
+  `BZ_TEST("vectors", test_vectors())
+  `BZ_TEST("accuracy", test_accuracy())
+  `BZ_TEST("main", test_main())
+  `BZ_TEST("sustained", test_sustained())
+  `BZ_TEST("readout", test_readout())
+  `BZ_TEST("latency", test_latency())
+  `BZ_TEST("stall", test_stall())
+  `BZ_TEST("reset", test_reset())
+  `BZ_TEST("fast_commands", test_fast_commands())
+  `BZ_TEST("counter_reset", test_counter_reset())
+  `BZ_TEST("i2c", test_i2c())
+  `BZ_TEST("upset", test_upset())
+  `BZ_TEST("buffer_upset", test_buffer_upset())
+  `BZ_TEST("lost", test_lost())
+  `BZ_TEST("param_upset", test_param_upset())
+  `BZ_TEST("scrub_same_cycle", test_scrub_same_cycle())
+  `BZ_TEST("golden_double", test_golden_double())
+  `BZ_TEST("reset_sync_upset", test_reset_sync_upset())
+  `BZ_TEST("tmr_transition", test_tmr_transition())
+  `BZ_TEST("full_scale", test_full_scale())
+  `BZ_TEST("campaign", test_campaign())
+  `BZ_TEST("dense_select_upset", test_dense_select_upset())
+  `BZ_TEST("conv_shift_upset", test_conv_shift_upset())
+  `BZ_TEST("run_pending", test_run_pending())
+  `BZ_TEST("store_write_upset", test_store_write_upset())
+  `BZ_TEST("bank_select_upset", test_bank_select_upset())
+  `BZ_TEST("phase_upset", test_phase_upset())
+  `BZ_TEST("framer_word_upset", test_framer_word_upset())
+  `BZ_TEST("dec_vectors", test_dec_vectors())
+  `BZ_TEST("dec_full_scale", test_dec_full_scale())
+  `BZ_TEST("dec_latency", test_dec_latency())
+  `BZ_TEST("dec_loads", test_dec_loads())
+  `BZ_TEST("dec_enable", test_dec_enable())
+  `BZ_TEST("dec_stores_same_cycle", test_dec_stores_same_cycle())
+  `BZ_TEST("dec_param_upset", test_dec_param_upset())
+  `BZ_TEST("dec_scrub_same_cycle", test_dec_scrub_same_cycle())
+`undef BZ_TEST
+
+  // the parameter load in parts, one process for all parts
   initial begin
+    int store;
+    int part;
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < FullLoadParts; p++) begin
+        test_names.push_back($sformatf("full_load_%s%0d", (s == EncoderStore) ? "enc" : "dec", p));
+      end
+    end
+    wait (test_start);
+    store = -1;
+    part  = -1;
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < FullLoadParts; p++) begin
+        if (test_name == $sformatf("full_load_%s%0d", (s == EncoderStore) ? "enc" : "dec", p)) begin
+          store = s;
+          part  = p;
+        end
+      end
+    end
+    if (store >= 0) begin
+      test_full_load(store, part, FullLoadParts);
+      if (!verdict) $fatal(1, "test %s returned without a verdict", test_name);
+    end
+  end
+
+  initial begin
+    bit known;
     vif.rst_n = 1'b1;
     vif.fe_valid = 1'b0;
     vif.fe_first = 1'b0;
@@ -467,64 +547,21 @@ module tb_top;
     vif.sda_master = 1'b1;
     vif.i2c_addr = 3'b000;
     vif.ro_ready = 1'b0;
+    test_start = 1'b0;
     void'($value$plusargs("SEED=%d", seed));
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no +TEST given");
     env = new(vif, seed);
 
     // power-on reset as a falling edge before the first clock edge
     #1ps;
+    known = 1'b0;
+    foreach (test_names[i]) known |= test_names[i] == test_name;
+    if (!known) $fatal(1, "unknown test %s", test_name);
     vif.rst_n = 1'b0;
     fork
       env.run();
     join_none
-    case (test_name)
-      "vectors": test_vectors();
-      "accuracy": test_accuracy();
-      "main": test_main();
-      "sustained": test_sustained();
-      "readout": test_readout();
-      "latency": test_latency();
-      "stall": test_stall();
-      "reset": test_reset();
-      "fast_commands": test_fast_commands();
-      "counter_reset": test_counter_reset();
-      "i2c": test_i2c();
-      "upset": test_upset();
-      "buffer_upset": test_buffer_upset();
-      "lost": test_lost();
-      "param_upset": test_param_upset();
-      "scrub_same_cycle": test_scrub_same_cycle();
-      "golden_double": test_golden_double();
-      "reset_sync_upset": test_reset_sync_upset();
-      "tmr_transition": test_tmr_transition();
-      "full_scale": test_full_scale();
-      "campaign": test_campaign();
-      "dense_select_upset": test_dense_select_upset();
-      "conv_shift_upset": test_conv_shift_upset();
-      "run_pending": test_run_pending();
-      "store_write_upset": test_store_write_upset();
-      "bank_select_upset": test_bank_select_upset();
-      "phase_upset": test_phase_upset();
-      "framer_word_upset": test_framer_word_upset();
-      "full_load_enc0": test_full_load(EncoderStore, 0, FullLoadParts);
-      "full_load_enc1": test_full_load(EncoderStore, 1, FullLoadParts);
-      "full_load_enc2": test_full_load(EncoderStore, 2, FullLoadParts);
-      "full_load_enc3": test_full_load(EncoderStore, 3, FullLoadParts);
-      "full_load_dec0": test_full_load(DecoderStore, 0, FullLoadParts);
-      "full_load_dec1": test_full_load(DecoderStore, 1, FullLoadParts);
-      "full_load_dec2": test_full_load(DecoderStore, 2, FullLoadParts);
-      "full_load_dec3": test_full_load(DecoderStore, 3, FullLoadParts);
-      "dec_vectors": test_dec_vectors();
-      "dec_full_scale": test_dec_full_scale();
-      "dec_latency": test_dec_latency();
-      "dec_loads": test_dec_loads();
-      "dec_enable": test_dec_enable();
-      "dec_stores_same_cycle": test_dec_stores_same_cycle();
-      "dec_param_upset": test_dec_param_upset();
-      "dec_scrub_same_cycle": test_dec_scrub_same_cycle();
-      default: $fatal(1, "unknown test %s", test_name);
-    endcase
-    if (!verdict) $fatal(1, "test %s returned without a verdict", test_name);
+    test_start = 1'b1;
   end
 
 endmodule

@@ -87,12 +87,13 @@ typedef enum int {
   WatchFlipped
 } watch_state_e;
 
-function automatic logic [63:0] campaign_peek(input bit working, input int index,
-                                              input int address);
+task automatic campaign_peek(input bit working, input int index, input int address,
+                             output logic [63:0] value);
   int memory_address;
   memory_address = (address >= DecParamSpaceBase) ? address - DecParamSpaceBase : address;
-  return working ? upset_peek_flop(index) : upset_peek_memory(index, memory_address);
-endfunction
+  if (working) upset_peek_flop(index, value);
+  else upset_peek_memory(index, memory_address, value);
+endtask
 
 function automatic bit campaign_in_decoder(input string name);
   return name.substr(0, 9) == "u_decoder.";
@@ -108,8 +109,8 @@ function automatic string upset_flop_word_field(input int index);
   return name.substr(name.len() - 6, name.len() - 1);
 endfunction
 
-// the flip runs in a process of its own, so that the generated case statements are
-// compiled once and not inlined into every test
+// the flip runs in a process of its own, beside the processes that serve the generated
+// routines
 bit flip_request;
 bit flip_in_flop;
 int flip_index;
@@ -122,8 +123,8 @@ initial begin
   forever begin
     wait (flip_request);
     for (int pass = 0; pass < 2; pass++) begin
-      flip_window[pass] = flip_in_flop ? upset_window_flop(flip_index, flip_bit) :
-          upset_window_memory(flip_index, flip_address, flip_bit);
+      if (flip_in_flop) upset_window_flop(flip_index, flip_bit, flip_window[pass]);
+      else upset_window_memory(flip_index, flip_address, flip_bit, flip_window[pass]);
       if (pass == 0) begin
         if (flip_in_flop) upset_flip_flop(flip_index, flip_bit);
         else upset_flip_memory(flip_index, flip_address, flip_bit);
@@ -303,8 +304,7 @@ task automatic test_campaign();
   repaired = 0;
   largest_repair = 0;
 
-  // repair watch of upset parameter words, one read site for every word, because
-  // each call of the generated routines is inlined with all of its cases
+  // repair watch of upset parameter words
   fork
     forever begin
       int addresses[$];
@@ -321,7 +321,7 @@ task automatic test_campaign();
           target = (field == 0) ? watch_index[address] : upset_flop_partner[watch_index[address]];
           now_value[field] = '0;
           if (field == 0 || watch_working[address])
-            now_value[field] = campaign_peek(watch_working[address], target, address);
+            campaign_peek(watch_working[address], target, address, now_value[field]);
         end
         case (watch_state[address])
           WatchArming: begin
@@ -332,10 +332,13 @@ task automatic test_campaign();
             watch_parity[address] = now_value[1];
             watch_state[address] = WatchArmed;
           end
+          // A word flipped in this cycle is left for the next. The flip comes after this
+          // falling edge, but the main loop can mark the word flipped while the peeks above
+          // wait for their answers.
           WatchFlipped: begin
             waited = env.now() - watch_start[address];
-            if (now_value[0] === watch_value[address] && now_value[1] === watch_parity[address])
-            begin
+            if (waited > 0 && now_value[0] === watch_value[address] &&
+                now_value[1] === watch_parity[address]) begin
               repaired++;
               if (waited > largest_repair) largest_repair = waited;
               if (waited > ScrubRoundCycles)
@@ -370,6 +373,7 @@ task automatic test_campaign();
     int low;
     int high;
     int middle;
+    bit busy;
 
     // target not yet repaired from an earlier upset is drawn again
     tries = 0;
@@ -407,9 +411,10 @@ task automatic test_campaign();
           address = DecParamSpaceBase + memory_address;
       end
       tries++;
-    end while (tries < 50 && ((busy_until.exists(key) && busy_until[key] > env.now()) ||
-                              (address >= 0 && address_busy.exists(address))));
-    if (tries == 50) $fatal(1, "campaign: no free target after 50 draws");
+      busy = (busy_until.exists(key) && busy_until[key] > env.now()) ||
+          (address >= 0 && address_busy.exists(address));
+    end while (tries < 50 && busy);
+    if (busy) $fatal(1, "campaign: no free target after 50 draws");
 
     env.wait_cycles(campaign_rng.range(gap_min, gap_max));
 

@@ -97,6 +97,7 @@ int du_peek_count = 0;
 int du_peek_index[DuPeekMax];
 logic [63:0] du_peek_value[DuPeekMax];
 longint du_peek_cycle = -1;
+bit du_peeking = 1'b0;
 
 int du_entry_address[$];
 int du_entry_flop[$];
@@ -110,10 +111,15 @@ initial begin
     int indices[$];
     logic [63:0] values[$];
     int entries[$];
+    int count;
+    // the peeks wait for the processes that serve them, so the count is taken first and
+    // the entry queues are left alone until the pass ends
     @(negedge clk);
+    du_peeking = 1'b1;
+    count = du_peek_count;
     indices = {};
     entries = {};
-    for (int i = 0; i < du_peek_count; i++) indices.push_back(du_peek_index[i]);
+    for (int i = 0; i < count; i++) indices.push_back(du_peek_index[i]);
     foreach (du_entry_flop[e]) begin
       if (du_entry_write[e] < 0) begin
         indices.push_back(du_entry_flop[e]);
@@ -121,20 +127,25 @@ initial begin
       end
     end
     values = {};
-    foreach (indices[i]) values.push_back(upset_peek_flop(indices[i]));
-    for (int i = 0; i < du_peek_count; i++) du_peek_value[i] = values[i];
+    foreach (indices[i]) begin
+      logic [63:0] value;
+      upset_peek_flop(indices[i], value);
+      values.push_back(value);
+    end
+    for (int i = 0; i < count; i++) du_peek_value[i] = values[i];
     foreach (entries[i]) begin
       logic [63:0] mask;
       int e;
       e = entries[i];
       mask = (64'd1 << upset_flop_width[du_entry_flop[e]]) - 1;
-      if (values[du_peek_count+i] === (64'(du_entry_new[e]) & mask)) begin
+      if (values[count+i] === (64'(du_entry_new[e]) & mask)) begin
         du_entry_write[e] = longint'(vif.cycle);
-      end else if (values[du_peek_count+i] !== (64'(du_entry_old[e]) & mask)) begin
+      end else if (values[count+i] !== (64'(du_entry_old[e]) & mask)) begin
         du_entry_other[e]++;
       end
     end
     du_peek_cycle = longint'(vif.cycle);
+    du_peeking = 1'b0;
   end
 end
 

@@ -284,6 +284,7 @@ endtask
 // deposits and the model's words carry its value on
 task automatic ds_prune(input longint limit);
   int e;
+  wait (!du_peeking);
   e = 0;
   while (e < du_entry_address.size()) begin
     if (du_entry_write[e] >= 0 && du_entry_write[e] < limit) begin
