@@ -717,7 +717,9 @@ Index  Counter                 Counts
 =====  ======================  ===========================================================
 
 Counters 19 to 21 count only while the decoder is enabled. TMR_CORRECTED counts
-mismatches of the decoder's triplicated registers in every state.
+mismatches of the decoder's triplicated registers in every state. A parity hit of the
+decoder's dense layer, or of an activation word read by the error stage, counts one
+cycle after the use, so it can share its cycle with a hit of another decoder unit.
 
 Sticky flags
 ~~~~~~~~~~~~

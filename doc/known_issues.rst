@@ -36,15 +36,6 @@ Targets and sign-off
        not exercised at gate level. The frame test passed on the full netlist with
        200 of 200 frames in 3,587 s of Icarus (7,634 cycles, 2.1 GB).
 
-   * - Setup slack of the decoder's error stage after placement
-     - ``make pnr PNR_BLOCK=bz_dec_error`` routes the block with 0 DRC, positive hold
-       and the power grid connected, but misses setup by 1.26 ns at the slow corner
-       and 0.50 ns at the fast one (first attempt). The failing path runs from
-       ``act_error_i`` through the parity-hit event to ``events_o`` without a
-       register, and both ports are budgeted half the period because the activation
-       delay's parity check lies before it and the event merge after it. Raising the
-       event from the registered flag of the square stage one cycle later removes the
-       path. Not done yet.
    * - Decoder layouts not finished
      - ``make pnr PNR_BLOCK=bz_dec_tconv_filter`` was stopped in detailed routing and
        ``make pnr PNR_BLOCK=bz_dec_dense_group`` has not been run, so one dense group

@@ -177,7 +177,7 @@ word, and no longer only its write, end a pass for the swept flag (one expressio
 | trigger frames of the gate-level netlist from X | 200 of 200 frames equal to NumPy in all 128 bits with the decoder enabled (ANOMALY_MODE 0x6, either on bit 0 and reconstruction on bit 1, so that 107 frames carry anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 14,594 cycles in 3,482 s of Icarus with 3.8 GB on a loaded machine | every frame equal, 32 cycles on every frame | `make gate` |
 | layouts of the capture lane, latency buffer, scorer, convolution filter and dense latent | release 1.0: every block routed with 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, positive setup and hold at both corners (setup +0.95 to +4.24 ns slow, hold +0.19 to +0.20 ns fast at worst); since then these modules changed only in the parameter banks' width lookup, which gives the same widths; not repeated | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=<block>` |
 | layout of the decoder's activation delay at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.57 ns slow and +6.48 ns fast, hold +0.33 and +0.13 ns, 8,860 cells; 148 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_act_delay` |
-| layout of the decoder's error stage at 64 MHz | routed, 0 DRC, 0 unrouted, power grid connected, hold +0.47 and +0.18 ns, but setup -1.26 ns slow and -0.50 ns fast on the path from the activation delay's parity verdict to the parity event, 14,478 cells: target missed, see known issues | as above | `make pnr PNR_BLOCK=bz_dec_error` |
+| layout of the decoder's error stage at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.34 ns slow and +6.04 ns fast, hold +0.43 and +0.20 ns, 14,480 cells; 39 drivers over the fanout limit of 8 (second attempt, after the parity event of the activation words was raised from a register) | as above | `make pnr PNR_BLOCK=bz_dec_error` |
 | layouts of a dense group and a transposed-convolution filter of the decoder | not finished, see known issues; before placement +6.84 and +5.26 ns | as above | `make pnr PNR_BLOCK=bz_dec_dense_group`, `make pnr PNR_BLOCK=bz_dec_tconv_filter` |
 
 The proofs of `make formal` are complete (k-induction or PDR), not bounded: one
