@@ -244,11 +244,11 @@ def servers(names, registers, memory_names, memories):
 
 
 def name_checksum(names):
-    """the reader's checksum of the flop names, one line each"""
-    checksum = 0
+    """the reader's 64-bit FNV-1a hash of the flop names, one line each"""
+    checksum = 0xCBF29CE484222325
     for name in names:
         for byte in name.encode() + b"\n":
-            checksum = (checksum * 31 + byte) & 0xFFFFFFFF
+            checksum = ((checksum ^ byte) * 0x100000001B3) & 0xFFFFFFFFFFFFFFFF
     return checksum
 
 
@@ -261,25 +261,29 @@ initial begin : upset_read_list
   string line;
   string kind;
   string name;
+  string rest;
   int first;
   int second;
-  int unsigned checksum;
+  longint unsigned checksum;
   file = $fopen(UpsetListFile, "r");
   if (file == 0) $fatal(1, "cannot open the upset target list %s", UpsetListFile);
   flops = 0;
   memories = 0;
-  checksum = 0;
+  checksum = 64'hCBF29CE484222325;
   while ($fgets(line, file) > 0) begin
     if ($sscanf(line, "%s", kind) != 1) $fatal(1, "upset target list: empty line");
+    // a fourth field or a suffix on a number is a line of another format
     if (kind == "flop" && $sscanf(line, "%s %s %d", kind, name, first) == 3 &&
+        $sscanf(line, "%s %s %d %s", kind, name, first, rest) != 4 &&
         flops < UpsetFlops && first == upset_flop_width[flops]) begin
       upset_flop_name[flops] = name;
-      for (int i = 0; i < name.len(); i++) checksum = checksum * 31 + 32'(name[i]);
-      checksum = checksum * 31 + 10;
+      for (int i = 0; i < name.len(); i++) checksum = (checksum ^ 64'(name[i])) * 64'h100000001B3;
+      checksum = (checksum ^ 64'd10) * 64'h100000001B3;
       upset_flop_bank[flops] = (upset_flop_bank_index[flops] >= 0) ?
           upset_bank_name[upset_flop_bank_index[flops]] : "";
       flops++;
     end else if (kind == "memory" && $sscanf(line, "%s %s %d %d", kind, name, first, second) == 4 &&
+                 $sscanf(line, "%s %s %d %d %s", kind, name, first, second, rest) != 5 &&
                  memories < UpsetMemories &&
                  name == upset_memory_name[memories] && first == upset_memory_words[memories] &&
                  second == upset_memory_width[memories]) begin
@@ -323,7 +327,7 @@ def write_include(path, list_path, registers, memories):
     # The flop names are read from the target list at time 0: as 12,630 string constants
     # they made one initialization function that took longer to compile than the design.
     lines.append(f"localparam string UpsetListFile = {sv_string(list_path)};")
-    lines.append(f"localparam int unsigned UpsetNameChecksum = {name_checksum(names)};")
+    lines.append(f"localparam longint unsigned UpsetNameChecksum = 64'd{name_checksum(names)};")
     lines.append("string upset_flop_name[UpsetFlops];")
     lines.append("int upset_flop_width[UpsetFlops] = '{")
     lines.append(",\n".join(f"  {registers[name]}" for name in names))

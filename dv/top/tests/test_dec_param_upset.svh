@@ -89,9 +89,9 @@ function automatic string du_field(input string name);
   return name.substr(start, stop);
 endfunction
 
-// Single flops are read through the generated peek routine from this one process,
-// because each call site of it is compiled with all of its cases. The list holds the
-// flops a test asks for and the words of deposited golden values waiting for their rewrite.
+// Single flops are read at each falling edge from this one process, so that every
+// reader sees the same cycle. The list holds the flops a test asks for and the words
+// of deposited golden values waiting for their rewrite.
 localparam int DuPeekMax = 8;
 int du_peek_count = 0;
 int du_peek_index[DuPeekMax];

@@ -116,7 +116,7 @@ task automatic test_framer_word_upset();
     // at least six cycles apart, so that every flip is its own mismatch cycle
     env.wait_cycles(6 + int'(rng.below(8)));
     while (env.relative(env.now()) % 4 != phase) env.wait_cycles(1);
-    // through the campaign's flip process, which holds the generated case statements once
+    // through the campaign's flip process
     #1ps;
     flip_in_flop = 1'b1;
     flip_index = target[word][copy];
