@@ -9,6 +9,9 @@ TOP_FILES := rtl/bz_top.f
 
 # unit tests run briefly, so their C++ is compiled without optimization to build fast
 UNIT_CFLAGS ?= -O0
+# several C++ groups per unit even on one core, so that a mutant recompiles only the groups
+# its change touches and takes the rest from the compiler cache
+UNIT_GROUPS ?= 8
 # the top's initialization code (__Slow files) holds the long upset target tables, which
 # take longer at -O1 than the rest of the model, and runs once, so it is built without
 # optimization
@@ -48,7 +51,7 @@ elab:
 # unit tests: dv/unit/<name>/files.f with top module tb_<name>
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR_SIM) -j $(JOBS) -CFLAGS $(UNIT_CFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+	$(VERILATOR_SIM) -j $(JOBS) --output-groups $(UNIT_GROUPS) -CFLAGS $(UNIT_CFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
 		-Mdir $(BUILD)/unit/$* -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 	cd $(BUILD)/unit/$* && ./Vtb $(SIM_ARGS) > run.log 2>&1; \
@@ -251,8 +254,11 @@ space := $(empty) $(empty)
 after = $(subst $(space),$(comma),$(strip $(1)))
 COVERAGE_RUNS := $(if $(TOP_TESTS),top-build) $(TOP_TESTS:%=top-%) accuracy $(UNIT_TESTS:%=unit-%)
 CI_TOP_JOBS ?= 6
-CI_TARGETS := $(if $(TOP_TESTS),top-build@$(CI_TOP_JOBS)) $(TOP_TESTS:%=top-%:top-build@1) accuracy:top-build@1 \
-	$(FORMAL_PROOFS:%=formal-%) $(UNIT_TESTS:%=unit-%) $(MUTANT_RUNS) lint@1 elab@1 \
+# the top-level build keeps its cores busy only while compiling, so it holds fewer slots
+# than its compiler jobs and the unit tests and mutants fill the rest during verilation
+CI_TOP_SLOTS ?= 4
+CI_TARGETS := $(if $(TOP_TESTS),top-build@$(CI_TOP_SLOTS)) $(TOP_TESTS:%=top-%:top-build@1) accuracy:top-build@1 \
+	$(FORMAL_PROOFS:%=formal-%) $(UNIT_TESTS:%=unit-%@1) $(MUTANT_RUNS) lint@1 elab@1 \
 	coverage-report:$(call after,$(COVERAGE_RUNS))@1 mutants-count:$(call after,$(MUTANT_IDS:%=mutant-%))@1
 
 # every build goes through one compiler cache, which starts empty, so the unit tests share
