@@ -9,9 +9,10 @@ TOP_FILES := rtl/bz_top.f
 
 # unit tests run briefly, so their C++ is compiled without optimization to build fast
 UNIT_CFLAGS ?= -O0
-# several C++ groups per unit even on one core, so that a mutant recompiles only the groups
-# its change touches and takes the rest from the compiler cache
-UNIT_GROUPS ?= 8
+# mutants build in more C++ groups than cores, so that each recompiles only the groups its
+# change touches and takes the rest from the compiler cache
+UNIT_GROUPS ?= $(JOBS)
+MUTANT_GROUPS ?= 8
 # the top's initialization code (__Slow files) holds the long upset target tables, which
 # take longer at -O1 than the rest of the model, and runs once, so it is built without
 # optimization
@@ -221,7 +222,7 @@ MUTANT_BUILD_JOBS ?= 2
 
 mutant-%:
 	@mkdir -p $(BUILD)/mutants
-	BUILD=$(BUILD) BUILD_JOBS=$(MUTANT_BUILD_JOBS) scripts/mutants.sh run $* > $(BUILD)/mutants/$*.result
+	BUILD=$(BUILD) BUILD_JOBS=$(MUTANT_BUILD_JOBS) BUILD_GROUPS=$(MUTANT_GROUPS) scripts/mutants.sh run $* > $(BUILD)/mutants/$*.result
 	cat $(BUILD)/mutants/$*.result
 	scripts/mutants.sh judge $(BUILD)/mutants/$*.result
 
@@ -244,10 +245,14 @@ MUTANT_IDS := $(shell tail -n +2 dv/mutants/table.tsv | cut -f1)
 
 # the first row of each unit fills the compiler cache that its other rows then use, and rows
 # build on one core each because most of their time is the single-threaded test run
-MUTANT_RUNS := $(shell awk -F'\t' 'NR > 1 { if ($$7 in first) rest = rest " mutant-" $$1 ":mutant-" first[$$7] "@1"; \
-	else { first[$$7] = $$1; print "mutant-" $$1 "@1" } } END { print rest }' dv/mutants/table.tsv)
+MUTANT_FIRST := $(shell awk -F'\t' 'NR > 1 && !($$7 in first) { first[$$7] = $$1; print "mutant-" $$1 "@1" }' \
+	dv/mutants/table.tsv)
+MUTANT_REST := $(shell awk -F'\t' 'NR > 1 { if ($$7 in first) print "mutant-" $$1 ":mutant-" first[$$7] "@1"; \
+	else first[$$7] = $$1 }' dv/mutants/table.tsv)
 
-# longest first: the top-level build and its tests, proofs, unit tests, then the mutants
+# ready targets start in list order: the top-level build, then the proofs, unit tests and
+# first mutant of each unit, which fill the cores while it builds and unlock the other
+# mutants, then the top-level tests longest first and the remaining mutants
 comma := ,
 empty :=
 space := $(empty) $(empty)
@@ -257,8 +262,8 @@ CI_TOP_JOBS ?= 6
 # the top-level build keeps its cores busy only while compiling, so it holds fewer slots
 # than its compiler jobs and the unit tests and mutants fill the rest during verilation
 CI_TOP_SLOTS ?= 4
-CI_TARGETS := $(if $(TOP_TESTS),top-build@$(CI_TOP_SLOTS)) $(TOP_TESTS:%=top-%:top-build@1) accuracy:top-build@1 \
-	$(FORMAL_PROOFS:%=formal-%) $(UNIT_TESTS:%=unit-%@1) $(MUTANT_RUNS) lint@1 elab@1 \
+CI_TARGETS := $(if $(TOP_TESTS),top-build@$(CI_TOP_SLOTS)) $(FORMAL_PROOFS:%=formal-%) $(UNIT_TESTS:%=unit-%@1) \
+	$(MUTANT_FIRST) $(TOP_TESTS:%=top-%:top-build@1) accuracy:top-build@1 $(MUTANT_REST) lint@1 elab@1 \
 	coverage-report:$(call after,$(COVERAGE_RUNS))@1 mutants-count:$(call after,$(MUTANT_IDS:%=mutant-%))@1
 
 # every build goes through one compiler cache, which starts empty, so the unit tests share

@@ -142,11 +142,11 @@ run_one() {
   OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$line"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' "$dir/$file"
   local target=$test prebuild=""
   case "$test" in top-*) prebuild=top-build ;; esac
-  if [ -n "$prebuild" ] && ! make -C "$dir" --no-print-directory "$prebuild" BUILD=build JOBS="${BUILD_JOBS:-2}" COVERAGE=0 > "$dir/build.log" 2>&1; then
+  if [ -n "$prebuild" ] && ! make -C "$dir" --no-print-directory "$prebuild" BUILD=build JOBS="${BUILD_JOBS:-2}" UNIT_GROUPS="${BUILD_GROUPS:-8}" COVERAGE=0 > "$dir/build.log" 2>&1; then
     echo "$id BUILD-ERROR $test"
     return
   fi
-  make -C "$dir" --no-print-directory "$target" BUILD=build JOBS="${BUILD_JOBS:-2}" COVERAGE=0 > "$dir/test.log" 2>&1
+  make -C "$dir" --no-print-directory "$target" BUILD=build JOBS="${BUILD_JOBS:-2}" UNIT_GROUPS="${BUILD_GROUPS:-8}" COVERAGE=0 > "$dir/test.log" 2>&1
   local status=$?
   if [ "$status" -eq 0 ]; then
     echo "$id SURVIVED $test $file:$line"
