@@ -162,36 +162,17 @@ endtask
 
 def server(part, flips, peeks, windows, what):
     """one server process: the flip, peek and window cases of one part"""
-    lines = [
-        "upset_value = 'x;",
-        "case (upset_op)",
-        "  UpsetFlip: begin",
-        "    case (upset_index)",
-    ]
-    lines += [f"      {index}: {statement}" for index, statement in flips]
-    lines += [
-        f"      default: $fatal(1, \"no {what} %0d\", upset_index);",
-        "    endcase",
-        "  end",
-        "  UpsetPeek: begin",
-        "    case (upset_index)",
-    ]
-    lines += [f"      {index}: {statement}" for index, statement in peeks]
-    lines += [
-        f"      default: $fatal(1, \"no peek of {what} %0d\", upset_index);",
-        "    endcase",
-        "  end",
-        "  default: begin",
-        "    case (upset_index)",
-    ]
-    lines += [f"      {index}: {statement}" for index, statement in windows]
-    lines += [
-        f"      default: $fatal(1, \"no window of {what} %0d\", upset_index);",
-        "    endcase",
-        "  end",
-        "endcase",
-        "upset_answers = upset_requests;",
-    ]
+
+    def cases(label, entries, missing):
+        return [f"  {label}: begin", "    case (upset_index)"] + \
+            [f"      {index}: {statement}" for index, statement in entries] + \
+            [f"      default: $fatal(1, \"{missing} %0d\", upset_index);", "    endcase", "  end"]
+
+    lines = ["upset_value = 'x;", "case (upset_op)"]
+    lines += cases("UpsetFlip", flips, f"no {what}")
+    lines += cases("UpsetPeek", peeks, f"no peek of {what}")
+    lines += cases("default", windows, f"no window of {what}")
+    lines += ["endcase", "upset_answers = upset_requests;"]
     return [
         "initial begin",
         "  forever begin",
