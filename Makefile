@@ -9,8 +9,8 @@ TOP_FILES := rtl/bz_top.f
 
 # unit tests run briefly, so their C++ is compiled without optimization to build fast
 UNIT_CFLAGS ?= -O0
-# mutants build in more C++ groups than cores, so that each recompiles only the groups its
-# change touches and takes the rest from the compiler cache
+# unit tests compile one C++ group per job, mutants more groups than cores, so that each
+# mutant recompiles only the groups its change touches and takes the rest from the cache
 UNIT_GROUPS ?= $(JOBS)
 MUTANT_GROUPS ?= 8
 # the top's initialization code (__Slow files) holds the long upset target tables, which
