@@ -34,24 +34,32 @@ Targets and sign-off
        rather than loaded over I2C, only the four shifts and CTRL are written and
        STATUS is read over I2C, and the readout link, fast commands and upsets are
        not exercised at gate level. The frame test passed on the full netlist with
-       200 of 200 frames in 3,587 s of Icarus (7,634 cycles, 2.1 GB).
+       the decoder enabled, 200 of 200 frames in 14,594 cycles (3.8 GB).
 
-   * - Decoder layouts not finished
-     - ``make pnr PNR_BLOCK=bz_dec_tconv_filter`` was stopped in detailed routing and
-       ``make pnr PNR_BLOCK=bz_dec_dense_group`` has not been run, so one dense group
-       and one transposed-convolution filter have no layout figures. Both meet 64 MHz
-       before placement (``make synth SYNTH_TOP=<unit>``: +6.84 and +5.26 ns).
+   * - Layout of the decoder's dense group not finished
+     - ``make pnr PNR_BLOCK=bz_dec_dense_group`` has placed, clock-routed and globally
+       routed one of the eight filter groups (50,277 cells, no routing overflow, setup
+       +4.10 ns at the slow corner and hold +0.21 ns at the fast corner after global
+       routing), but its detailed routing, with 44,068 violations left after the first
+       pass, had not finished when this list was written. There are no final DRC,
+       slack or power-grid figures for the block.
    * - The five encoder and buffer layouts are from release 1.0
      - The layouts of the latency buffer, capture lane, scorer, convolution filter and
        dense latent were not repeated. Their modules changed since then only in the
        parameter banks' width lookup, which gives the same widths.
-   * - ``make ci`` run time not measured on an unloaded machine
-     - ``.ci/run`` passed from a clean clone with an empty HOME in 63 minutes (259 CPU
-       minutes) on an 8-core machine that also ran a gate-level simulation and layouts.
-       The top-level build took 26 minutes on 6 cores, and each of the eight parts of
-       the parameter load about 18 minutes. The aim is about 30 minutes on an unloaded
-       machine. The release 1.0 figures ``make campaign-long`` and ``make seeds`` were
-       not repeated with the decoder.
+   * - ``make ci`` run time above 30 minutes
+     - ``.ci/run`` passes from a clean clone with an empty HOME in 34 minutes (2,032 s,
+       214 CPU minutes) on an 8-core machine, with two layouts and a gate-level
+       simulation running beside it at the lowest priority. The same machine with
+       nothing else running took 40.5 minutes (2,429 s) before the schedule put the
+       unit tests and the first mutant of each unit beside the top-level build and the
+       mutants drew on the compiler cache. The aim is about 30 minutes. The CPU time
+       alone bounds the run at 27 minutes on 8 cores, and the eight parts of the
+       parameter load (about 550 s each) fill every core for nine minutes after the
+       top-level build.
+   * - Top-level tests on more seeds
+     - With the decoder, every top-level test passes on seed 2 (``make
+       seed-2-<test>``). Seeds 3 to 6 were last run on release 1.0.
 
 Design weaknesses
 -----------------
@@ -109,6 +117,12 @@ Design weaknesses
        or golden array stops the campaign with an error. The decoder's banks are
        mapped the same way, and its golden copy is found as
        ``u_dec_store.u_golden.mem``.
+   * - Case folder found from the run folder
+     - The top-level tests that read ``dv/tests/cases`` find it by searching upwards
+       from the folder they run in, so a build folder outside the repository tree
+       cannot run them. The vector, decoder vector and accuracy tests then stop with
+       "case folder not found". The gate-level testbench takes the folder as
+       ``+CASES`` instead.
    * - Design assertions under upsets
      - The campaign lets the design's assertions fail without stopping and lists
        them, because they presume no upset. ``a_write_clean`` of ``bz_param_bank``

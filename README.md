@@ -80,10 +80,12 @@ which runs `make lint`, `make elab`, the SymbiYosys proofs of `make formal`, eve
 unit and top-level test with coverage collected (the random upset campaign
 `top-campaign` among them), `make accuracy`, the coverage report with the test plan's
 cover points and every mutant, and closes with a count of passed and failed targets.
-Targets start as soon as what they depend on has finished, longest first, and all
-builds go through one compiler cache. It needs Verilator 5.052, slang, Yosys 0.69
-with `read_slang`, SymbiYosys, ccache, Python 3 with NumPy, onnx and onnxruntime, and
-`PDK_ROOT` pointing at a PDK tree with `ihp-sg13g2`. Other targets:
+Targets start as soon as what they depend on has finished, the unit tests and the
+first mutant of each unit while the top-level testbench builds, and all builds go
+through one compiler cache, which the other mutants of a unit draw on. It needs
+Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, ccache, Python 3
+with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree with
+`ihp-sg13g2`. Other targets:
 
 | Target | What it does |
 |---|---|
@@ -146,9 +148,7 @@ Release 1.0 is the design without the decoder. This revision adds the decoder, i
 weight store and the reconstruction score, and fixes review findings of release 1.0.
 Figures marked "release 1.0" in the table below were measured on release 1.0's RTL and
 have not been repeated on this revision. Every other figure was measured on this
-revision's RTL. `make synth`, the gate-level runs and the decoder layouts ran before the
-last change to the weight store, which makes the sweep's decoded read of the last
-word, and no longer only its write, end a pass for the swept flag (one expression).
+revision's RTL.
 
 ## Measured results
 
@@ -157,28 +157,29 @@ word, and no longer only its write, end a pass for the swept flag (one expressio
 | latency, word 3 to trigger word 0 | 32 cycles on every frame of every top-level test, in every anomaly mode | 32 cycles, every frame | `make top-latency`, `make top-sustained`, `make top-dec_latency` |
 | throughput | one frame per slot over 5,000 slots in distance mode and 5,200 slots in the reconstruction, either and both modes, none lost | one frame per slot | `make top-sustained`, `make top-dec_latency` |
 | scrub round, word 0 to word 0 | at most 2,560 cycles in both stores, proved for every input sequence with the store enabled | at most 2,560 cycles | `make formal-scrub`, `make formal-scrub_decoder`, `make unit-store` |
-| random single upsets, CI seed | 800 upsets with the decoder enabled (409 in flops, 391 in SRAM) over 110,784 flop bits in 12,627 registers and 331,520 SRAM bits, 141 of them in the decoder and 84 in its store: no unflagged frame or record in 46,780 frames and 9,358 records, no trigger frame failing CRC-8, 32 cycles on every frame, all 269 upset parameter words repaired (120 of them decoder words), the slowest in 2,349 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
-| random single upsets, four seeds | release 1.0: 6,000 upsets on seeds 101 to 104, no unflagged frame or record in 346,149 frames and 69,292 records, all 1,635 upset parameter words repaired, the slowest in 2,380 cycles; not repeated with the decoder | as above | `make campaign-long` |
+| random single upsets, CI seed | 800 upsets with the decoder enabled (390 in flops, 410 in SRAM) over 110,811 flop bits in 12,654 registers and 331,520 SRAM bits, 147 of them in the decoder and 81 in its store: no unflagged frame or record in 46,781 frames and 9,359 records, no trigger frame failing CRC-8, 32 cycles on every frame, all 288 upset parameter words repaired (136 of them decoder words), the slowest in 2,371 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
+| random single upsets, four seeds | 6,000 upsets with the decoder enabled on seeds 101 to 104 (2,901 in flops, 3,099 in SRAM, 1,121 of them in the decoder or its store), ANOMALY_MODE drawn per seed (0xd, 0xd, 0x6, 0xe): no unflagged frame or record in 345,612 frames and 69,344 records, no trigger frame failing CRC-8, all 2,103 upset parameter words repaired (1,001 of them decoder words), the slowest in 2,376 cycles | as above | `make campaign-long` |
 | decoder words and datapath registers upset | 13 working words (EW, EB, TW, TB and all four RTHR words) and 240 decoder datapath registers upset with the decoder enabled: every one of 38 frames that read a failing word flagged, every word repaired in at most 14 cycles, 239 of the register upsets hit parity, each with a flagged frame, and the test requires a hit for every flagged frame and a flag for every hit; a golden single and double error in the decoder store counted in DEC_GOLDEN_CORRECTED and DEC_GOLDEN_UNCORRECTABLE and logged in DEC_BAD_ADDR with the encoder counters unchanged; the same upsets with the decoder disabled flag and count nothing | every frame that used a failing word or register flagged, the word repaired within 2,560 cycles, nothing flagged or counted with the decoder disabled | `make top-dec_param_upset` |
 | directed upsets of the trigger frame words | all 384 bits of the three copies of the four frame-word registers flipped one at a time, each word in every cycle of its frame: every one of 10,811 frames equal to the model with a good CRC-8 and no suspect bit, TMR_CORRECTED +384 | every upset outvoted, no frame changed | `make top-framer_word_upset` |
 | latents within 1 LSB of the float network | 100.00% of 160,000 latents (10,000 frames), every RTL latent equal to the NumPy integer encoder | at least 99% | `make accuracy` |
 | decoder against the NumPy integer model | every rebuilt activation and every err of 10,000 accuracy frames and of the fixed vector set equal, anomaly bits right in all four modes with thresholds just below and at the error | every value equal | `make accuracy`, `make top-dec_vectors`, `make top-dec_full_scale` |
 | rebuilt activations within 1 LSB of the float decoder fed the same latents | 100.00% of 640,000 rebuilt activations (10,000 frames); both reconstruction bits agree with the float decoder on 99.83% of the frames | reported, no target | `make accuracy` |
-| line and branch coverage of the RTL | 98.5% of Verilator's points (730 of 741) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
+| line and branch coverage of the RTL | 98.5% of Verilator's points (732 of 743) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
 | cover points of the test plan | 220 of 220 hit, none of the 250 points named in `doc/test_plan.rst` missing from the data | every point hit | `make ci` (coverage-report) |
 | mutants killed | 39 of 40 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; the ten rows M35 to M44 over the decoder and the units it changed all killed; M03, M21, M25 and M29 left the table | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| `make ci` run time | 107 targets passed, 0 failed, in 63 minutes (259 CPU minutes) from a clean clone with an empty HOME on a machine of 8 cores that was also running a gate-level simulation and layouts for most of that time; the top-level build took 26 minutes on 6 cores and each of the eight parameter-load parts about 18. Not measured on an unloaded machine | about 30 minutes | `.ci/run` |
-| top-level tests on more seeds | release 1.0: seeds 2 to 6, every one of the 28 top-level tests passes on each seed; not repeated with the decoder | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
-| triplicated bits kept as three flops | all 4,108 bits of 474 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the decoder's and its store's included | every bit | `make synth` |
-| synthesized size | 1,081,527 cells of which 21 are SRAM macros, 16.03 mm2 of standard cells; encoder dense layer 335,082, decoder dense layer 300,851, convolution 133,884, transposed convolution 132,566, capture 47,076, readout 30,696, weight stores 24,914 (encoder) and 24,282 (decoder), scorer 15,715, error stage 10,204, activation delay 7,732, framer 3,583 | | `make synth` |
+| `make ci` run time | 107 targets passed, 0 failed, in 34 minutes (2,032 s, 214 CPU minutes) from a clean clone with an empty HOME on a machine of 8 cores, with two layouts and a gate-level simulation beside it at the lowest priority; 40.5 minutes with nothing beside it before the last schedule change: target missed, see known issues | about 30 minutes | `.ci/run` |
+| top-level tests on more seeds | every one of the 43 top-level tests passes on seed 2 with the decoder; seeds 3 to 6 release 1.0 only (28 tests) | every test passes | `make seed-2-<test>`, `make seeds SEEDS="2 3 4 5 6"` |
+| triplicated bits kept as three flops | all 4,117 bits of 483 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the decoder's and its store's included | every bit | `make synth` |
+| synthesized size | 1,081,747 cells of which 21 are SRAM macros, 16.04 mm2 of standard cells; encoder dense layer 335,012, decoder dense layer 301,112, convolution 133,884, transposed convolution 132,566, capture 46,945, readout 30,696, weight stores 25,046 (encoder) and 24,240 (decoder), scorer 15,715, error stage 10,187, activation delay 7,732, framer 3,583 | | `make synth` |
 | setup slack at 64 MHz, slow corner, before placement | +5.50 ns after design-rule repair, without wires or clock tree (golden SRAM output to the read register of either store); hold -0.55 ns before the clock tree | no negative slack | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
 | control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on the netlist with the decoder | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
-| trigger frames of the gate-level netlist from X | 200 of 200 frames equal to NumPy in all 128 bits with the decoder enabled (ANOMALY_MODE 0x6, either on bit 0 and reconstruction on bit 1, so that 107 frames carry anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 14,594 cycles in 3,482 s of Icarus with 3.8 GB on a loaded machine | every frame equal, 32 cycles on every frame | `make gate` |
+| trigger frames of the gate-level netlist from X | 200 of 200 frames equal to NumPy in all 128 bits with the decoder enabled (ANOMALY_MODE 0x6, either on bit 0 and reconstruction on bit 1, so that 107 frames carry anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 14,594 cycles in 8,004 s of Icarus with 3.8 GB, most of it at the lowest priority beside other runs | every frame equal, 32 cycles on every frame | `make gate` |
 | layouts of the capture lane, latency buffer, scorer, convolution filter and dense latent | release 1.0: every block routed with 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, positive setup and hold at both corners (setup +0.95 to +4.24 ns slow, hold +0.19 to +0.20 ns fast at worst); since then these modules changed only in the parameter banks' width lookup, which gives the same widths; not repeated | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=<block>` |
 | layout of the decoder's activation delay at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.57 ns slow and +6.48 ns fast, hold +0.33 and +0.13 ns, 8,860 cells; 148 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_act_delay` |
 | layout of the decoder's error stage at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.34 ns slow and +6.04 ns fast, hold +0.43 and +0.20 ns, 14,480 cells; 39 drivers over the fanout limit of 8 (second attempt, after the parity event of the activation words was raised from a register) | as above | `make pnr PNR_BLOCK=bz_dec_error` |
-| layouts of a dense group and a transposed-convolution filter of the decoder | not finished, see known issues; before placement +6.84 and +5.26 ns | as above | `make pnr PNR_BLOCK=bz_dec_dense_group`, `make pnr PNR_BLOCK=bz_dec_tconv_filter` |
+| layout of a transposed-convolution filter of the decoder at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.12 ns slow and +5.53 ns fast, hold +0.51 and +0.21 ns, 18,577 cells; 43 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_tconv_filter` |
+| layout of a dense group of the decoder at 64 MHz | not finished, see known issues; after global routing, without overflow, setup +4.10 ns at the slow corner and hold +0.21 ns at the fast corner, 50,277 cells | as above | `make pnr PNR_BLOCK=bz_dec_dense_group` |
 
 The proofs of `make formal` are complete (k-induction or PDR), not bounded: one
 upset copy never changes a voted output, the accept path neither loses nor
