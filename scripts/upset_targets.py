@@ -305,7 +305,7 @@ def write_include(path, list_path, registers, memories):
         "",
     ]
 
-    # The flop names are read from the target list at time 0: as 12,630 string constants
+    # The flop names are read from the target list at time 0: as over 12,000 string constants
     # they made one initialization function that took longer to compile than the design.
     lines.append(f"localparam string UpsetListFile = {sv_string(list_path)};")
     lines.append(f"localparam longint unsigned UpsetNameChecksum = 64'd{name_checksum(names)};")
