@@ -310,6 +310,72 @@ store and counters play no part, as described in `Decoder enable`_.
 Accumulators are wide enough never to wrap, so saturation happens only where stated
 above.
 
+Layer shape
+~~~~~~~~~~~
+
+The SHAPE register selects which part of the network a frame runs through. Its
+reset value is the network described above: stride 2, eight convolution filters,
+16 latents and eight decoder filters. Every shape keeps the latency, one frame per
+slot and the flagging rules.
+
+============  ====  ===========================================================
+Field         Bits  Meaning
+============  ====  ===========================================================
+CONV_FILTERS  2:0   encoder convolution filters in use minus one (F = field +
+                    1), 1 to 8 at stride 2 and 1 or 2 at stride 1
+CONV_STRIDE   3     convolution stride minus one, 1 for stride 2 and 0 for
+                    stride 1
+LATENTS       7:4   latents in use minus one (K = field + 1)
+DEC_FILTERS   10:8  decoder filters in use minus one (D = field + 1)
+============  ====  ===========================================================
+
+A shape with stride 1 and more than two filters (CONV_STRIDE 0 and CONV_FILTERS 2
+to 7) is refused as described in `Register map`_.
+
+At stride 2 the convolution is the one of `Convolution`_, and only filters f < F
+are used. At stride 1 the convolution takes valid windows only. For every filter
+f < F and every centre row r and column c from 1 to 6,
+
+y = CB[f] + sum over u, v = 0 to 2 of CW[f][u][v] * A[r-1+u][c-1+v],
+
+and the output activation is min(round_shift(max(y, 0), CONV_SHIFT), 255) as at
+stride 2. Every other convolution output is 0: filters from F on at either stride,
+and at stride 1 everything outside the 6x6 centres of filters 0 and 1.
+
+The dense layer's input vector h keeps its 128 indices n = 16g + 4q + p (g = 0 to
+7, q = 0 to 3, p = 0 to 3). At stride 2, h[n] is the output of filter g at row q
+and column p, as in `Dense layer`_, and is 0 for g >= F. At stride 1, index n
+carries the output of lane l = 4g + p in step q, which is:
+
+- 0 for q = 0, for l >= 24 and for l >= 12F;
+- otherwise the output of filter f = l div 12 at centre row r = 2q - 1 + ((l mod 12)
+  div 6) and centre column c = (l mod 6) + 1.
+
+So at stride 1 the values of filter 0 lie at g = 0 to 2 and those of filter 1 at
+g = 3 to 5, in the following order for q = 1 to 3. A host lays out a trained
+network's dense weights DW[k][n] in this order.
+
+=======  ==========================  ==========================
+g        p = 0, 1, 2, 3              centre (r, c) of filter f
+=======  ==========================  ==========================
+0, 3     (2q-1, 1) to (2q-1, 4)      f = 0 for g = 0, 1 for g = 3
+1, 4     (2q-1, 5), (2q-1, 6),       f = 0 for g = 1, 1 for g = 4
+         (2q, 1), (2q, 2)
+2, 5     (2q, 3) to (2q, 6)          f = 0 for g = 2, 1 for g = 5
+6, 7     0                           none
+=======  ==========================  ==========================
+
+Latents k < K are computed as in `Dense layer`_ from this h. Latents k >= K are 0,
+whatever their bias and weights, and the trigger frame carries 0 in their fields.
+The score sums over the latents in use only,
+
+score = sum over k < K of IV[k] * (latent[k] - MEAN[k])^2.
+
+The decoder takes the same latent vector, so latents from K on enter it as 0. Its
+dense layer computes h'[n] for n div 16 < D as in `Decoder`_, and h'[n] is 0 for
+n div 16 >= D. The transposed convolution sums over filters f < D only, with the
+same bias TB.
+
 Parameters
 ----------
 
@@ -380,6 +446,41 @@ it are ignored until it is loaded again. The decoder's store counts in
 DEC_GOLDEN_CORRECTED and DEC_GOLDEN_UNCORRECTABLE and logs in DEC_BAD_ADDR, and the
 decoder's parity hits count in DEC_PARITY_HITS. GOLDEN_CORRECTED,
 GOLDEN_UNCORRECTABLE, PARITY_HITS and BAD_ADDR see the encoder's words only.
+
+Words read by a shape
+~~~~~~~~~~~~~~~~~~~~~
+
+Parity is checked only on the working words that the shape reads, and only in the
+cycles in which it reads them. The stores, their address maps and the sweep do not
+depend on the shape. A word that the shape does not read sets no suspect bit, counts
+no parity hit and is not scrubbed ahead of the sweep, and the sweep repairs it
+within its round like every other word. The result of a frame never depends on such
+a word.
+
+========================  ==================================================================
+Words                     Read by the shape when
+========================  ==================================================================
+PED, GAIN, ZS, SCALE      always
+CW[f][u][v], CB[f]        f < F, in steps 0 to 3 at stride 2 and in steps 1 to 3 at stride 1
+DW[k][n]                  k < K and index n carries an output in use (`Layer shape`_), in
+                          step q = (n div 4) mod 4
+DB[k], MEAN[k], IV[k]     k < K
+THR                       always
+EW[n][k]                  n div 16 < D and k < K
+EB[n]                     n div 16 < D
+TW[f][u][v]               f < D
+TB, RTHR                  always
+========================  ==================================================================
+
+At stride 1 the words of filters 0 and 1 are read by the three filter units of their
+filter, and a parity hit in one of them is reported and scrubbed at that word's own
+address like any other. The decoder's words are read only while the decoder is
+enabled.
+
+Because the sweep reads every word of an enabled store whatever the shape, a host
+must load every word of each enabled store before the run state, and write 0 to the
+words that the shape does not read. A golden word left with its power-up contents
+would otherwise be counted as corrected or uncorrectable in every round.
 
 Decoder enable
 ~~~~~~~~~~~~~~
@@ -586,17 +687,20 @@ RUN request, and STATUS bit 1 shows the state.
 Register map
 ~~~~~~~~~~~~
 
-Settings (ANOMALY_MODE, LATENCY to PERIOD_LEN, DEC_DENSE_SHIFT and DEC_CONV_SHIFT)
-can be written only in the configuration state. A
-write in the run state is refused, counted in REFUSED_WRITES and sets the REFUSED
-flag. A LATENCY write outside 32 to 250 is refused in every state, counted in
-REFUSED_WRITES, and sets both REFUSED and LATENCY_REFUSED.
+Settings (ANOMALY_MODE, LATENCY to PERIOD_LEN, DEC_DENSE_SHIFT, DEC_CONV_SHIFT and
+SHAPE) can be written only in the configuration state. A write in the run state is
+refused, counted in REFUSED_WRITES and sets the REFUSED flag. A LATENCY write outside
+32 to 250 is refused in every state, counted in REFUSED_WRITES, and sets both REFUSED
+and LATENCY_REFUSED. A SHAPE write with CONV_STRIDE 0 and CONV_FILTERS above 1 is
+refused as a whole in every state: SHAPE keeps its value, REFUSED_WRITES counts it
+once and both REFUSED and SHAPE_REFUSED are set. A SHAPE write in the run state sets
+REFUSED alone, whatever its value.
 
 =======  ==============  ======  =======  ==============================================
 Address  Name            Access  Reset    Contents
 =======  ==============  ======  =======  ==============================================
 0x00     ID              RO      0xB2     block identifier
-0x01     VERSION         RO      0x02     register map version
+0x01     VERSION         RO      0x03     register map version
 0x02     CTRL            RW      0x00     bit 0 RUN (request the run state when 1,
                                           return to configuration when 0); bit 1
                                           CLEAR, write 1 to clear all event counters,
@@ -612,7 +716,7 @@ Address  Name            Access  Reset    Contents
 0x05     STICKY1         W1C     0x00     sticky flags 15:8
 0x06     ANOMALY_MODE    RW      0x00     bits 1:0 mode of anomaly bit 0, bits 3:2
                                           mode of anomaly bit 1
-0x07     STICKY2         W1C     0x00     sticky flag 16 in bit 0
+0x07     STICKY2         W1C     0x00     sticky flags 17:16 in bits 1:0
 0x08     LATENCY         RW      64       accept latency L in slots
 0x09     ACT_SHIFT       RW      8        bits 4:0
 0x0A     CONV_SHIFT      RW      8        bits 4:0
@@ -637,6 +741,7 @@ Address  Name            Access  Reset    Contents
 0x50     DEC_BAD_ADDR    RO      0        bits 12:0 last uncorrectable golden
                                           decoder address (4,096 to 6,348), bit 15
                                           valid
+0x52     SHAPE           RW      0x07FF   11 bits, layer shape (see `Layer shape`_)
 =======  ==============  ======  =======  ==============================================
 
 Fields not listed read as 0. Writes of read-only registers are ignored and not
@@ -748,6 +853,8 @@ Bit  Flag                     Set by
 14   DEC_GOLDEN_CORRECTED     DEC_GOLDEN_CORRECTED events
 15   DEC_GOLDEN_UNCORRECT.    DEC_GOLDEN_UNCORRECTABLE events
 16   DEC_PARITY               DEC_PARITY_HITS events
+17   SHAPE_REFUSED            a SHAPE write with stride 1 and more than
+                              two filters
 ===  =======================  ==========================================
 
 Errors
@@ -782,6 +889,10 @@ buffer or derandomizer double error   sent as read, trailer bit 31 or 30,
                                       BUFFER_UNCORRECTABLE
 refused load or setting               no change, REFUSED_WRITES, REFUSED
 LATENCY outside 32 to 250             no change, REFUSED_WRITES, REFUSED, LATENCY_REFUSED
+SHAPE with stride 1 and over two      no change, REFUSED_WRITES, REFUSED, SHAPE_REFUSED
+filters
+parity hit in a word the shape does   none, the word is not checked
+not read
 full derandomizer                     accept dropped, empty record, DROPPED_ACCEPTS, DROP
 drop count beyond 65,535              no record, LOST_RECORDS, LOST
 decoder word, datapath register or    decoder enabled: slot suspect, word scrubbed first

@@ -33,10 +33,11 @@
 #define BZ_REG_COUNTER_BASE 0x20u
 #define BZ_REG_COUNTER(i) (BZ_REG_COUNTER_BASE + 2u * (i))
 #define BZ_REG_DEC_BAD_ADDR 0x50u
+#define BZ_REG_SHAPE 0x52u
 
 /* identification values */
 #define BZ_ID_VALUE 0xB2u
-#define BZ_VERSION_VALUE 0x02u
+#define BZ_VERSION_VALUE 0x03u
 
 /* reset values */
 #define BZ_CTRL_RESET 0x00u
@@ -51,6 +52,7 @@
 #define BZ_ANOMALY_MODE_RESET 0x00u
 #define BZ_DEC_DENSE_SHIFT_RESET 6u
 #define BZ_DEC_CONV_SHIFT_RESET 8u
+#define BZ_SHAPE_RESET 0x07FFu
 
 /* CTRL */
 #define BZ_CTRL_RUN_SHIFT 0u
@@ -85,7 +87,7 @@
 #define BZ_MODE_EITHER 2u
 #define BZ_MODE_BOTH 3u
 
-/* sticky flags, bit n of the 17-bit value STICKY2:STICKY1:STICKY0 */
+/* sticky flags, bit n of the 18-bit value STICKY2:STICKY1:STICKY0 */
 #define BZ_STICKY_TMR 0u
 #define BZ_STICKY_GOLDEN_CORRECTED 1u
 #define BZ_STICKY_GOLDEN_UNCORRECTABLE 2u
@@ -103,10 +105,26 @@
 #define BZ_STICKY_DEC_GOLDEN_CORRECTED 14u
 #define BZ_STICKY_DEC_GOLDEN_UNCORRECTABLE 15u
 #define BZ_STICKY_DEC_PARITY 16u
-#define BZ_NUM_STICKY 17u
+#define BZ_STICKY_SHAPE_REFUSED 17u
+#define BZ_NUM_STICKY 18u
 #define BZ_STICKY0_MASK 0xFFu
 #define BZ_STICKY1_MASK 0xFFu
-#define BZ_STICKY2_MASK 0x01u
+#define BZ_STICKY2_MASK 0x03u
+
+/* SHAPE fields, counts stored minus one, stride stored minus one */
+#define BZ_SHAPE_CONV_FILTERS_SHIFT 0u
+#define BZ_SHAPE_CONV_FILTERS_MASK 0x0007u
+#define BZ_SHAPE_CONV_STRIDE_SHIFT 3u
+#define BZ_SHAPE_CONV_STRIDE_MASK 0x0008u
+#define BZ_SHAPE_LATENTS_SHIFT 4u
+#define BZ_SHAPE_LATENTS_MASK 0x00F0u
+#define BZ_SHAPE_DEC_FILTERS_SHIFT 8u
+#define BZ_SHAPE_DEC_FILTERS_MASK 0x0700u
+#define BZ_SHAPE(stride, filters, latents, dec_filters) \
+  ((((unsigned)(filters) - 1u) << BZ_SHAPE_CONV_FILTERS_SHIFT) | \
+   (((unsigned)(stride) - 1u) << BZ_SHAPE_CONV_STRIDE_SHIFT) | \
+   (((unsigned)(latents) - 1u) << BZ_SHAPE_LATENTS_SHIFT) | \
+   (((unsigned)(dec_filters) - 1u) << BZ_SHAPE_DEC_FILTERS_SHIFT))
 
 /* settings */
 #define BZ_LATENCY_MIN 32u

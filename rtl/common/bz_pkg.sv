@@ -47,6 +47,52 @@ package bz_pkg;
   localparam int unsigned ErrWidth = 22;
   localparam int unsigned RthrWidth = ScoreWidth;
 
+  // layer shape, counts stored as count minus one and the stride as stride minus one
+  localparam int unsigned FilterCountWidth = 3;
+  localparam int unsigned LatentCountWidth = 4;
+  localparam int unsigned FilterUnitLanes = ConvOutSize;
+  localparam int unsigned Stride1Filters = 2;
+  localparam int unsigned Stride1Columns = GridSize - KernelSize + 1;
+  localparam int unsigned Stride1FilterLanes = 2 * Stride1Columns;
+  localparam int unsigned Stride1UnitsPerFilter = Stride1FilterLanes / FilterUnitLanes;
+  localparam int unsigned Stride1Lanes = Stride1Filters * Stride1FilterLanes;
+
+  typedef struct packed {
+    logic [FilterCountWidth-1:0] dec_filters;
+    logic [LatentCountWidth-1:0] latents;
+    logic conv_stride;
+    logic [FilterCountWidth-1:0] conv_filters;
+  } bz_shape_t;
+
+  localparam int unsigned ShapeWidth = $bits(bz_shape_t);
+  localparam bz_shape_t ShapeReset = '{
+      dec_filters: '1,
+      latents: '1,
+      conv_stride: 1'b1,
+      conv_filters: '1
+  };
+
+  // stride 1 runs at most two filters, a shape past that is refused
+  function automatic logic shape_allowed(input logic conv_stride,
+                                         input logic [FilterCountWidth-1:0] conv_filters);
+    return conv_stride || 32'(conv_filters) < Stride1Filters;
+  endfunction
+
+  // filter whose weights and bias a filter unit reads
+  function automatic int unsigned unit_filter(input logic conv_stride, input int unsigned unit);
+    return conv_stride ? unit : unit / Stride1UnitsPerFilter;
+  endfunction
+
+  // convolution output lane of step q in use, conv_stride 1 for stride 2
+  function automatic logic conv_lane_used(input logic conv_stride,
+                                          input logic [FilterCountWidth-1:0] conv_filters,
+                                          input int unsigned step, input int unsigned lane);
+    if (conv_stride) begin
+      return lane / FilterUnitLanes <= 32'(conv_filters);
+    end
+    return step != 0 && lane / Stride1FilterLanes <= 32'(conv_filters);
+  endfunction
+
   // how each anomaly bit is formed
   typedef enum logic [1:0] {
     ModeDistance = 2'd0,
@@ -299,7 +345,7 @@ package bz_pkg;
   localparam int unsigned RegDataWidth = 8;
   localparam logic [3:0] I2cAddrBase = 4'b1001;
   localparam logic [7:0] IdValue = 8'hB2;
-  localparam logic [7:0] VersionValue = 8'h02;
+  localparam logic [7:0] VersionValue = 8'h03;
   localparam logic [7:0] RegId = 8'h00;
   localparam logic [7:0] RegVersion = 8'h01;
   localparam logic [7:0] RegCtrl = 8'h02;
@@ -326,6 +372,7 @@ package bz_pkg;
   localparam logic [7:0] RegSnapPeriod = 8'h1E;
   localparam logic [7:0] RegCounterBase = 8'h20;
   localparam logic [7:0] RegDecBadAddr = 8'h50;
+  localparam logic [7:0] RegShape = 8'h52;
 
   // register reset values
   localparam logic [7:0] LatencyReset = 8'd64;
@@ -369,6 +416,7 @@ package bz_pkg;
 
   // one bit per counted source, ORed across units; latency_refused only sets its flag
   typedef struct packed {
+    logic shape_refused;
     logic dec_parity_hit;
     logic dec_golden_uncorrectable;
     logic dec_golden_corrected;
@@ -412,9 +460,10 @@ package bz_pkg;
     StickyLost = 13,
     StickyDecGoldenCorrected = 14,
     StickyDecGoldenUncorrectable = 15,
-    StickyDecParity = 16
+    StickyDecParity = 16,
+    StickyShapeRefused = 17
   } sticky_e;
-  localparam int unsigned NumSticky = 17;
+  localparam int unsigned NumSticky = 18;
 
   // the one configuration struct, driven by the register file
   typedef struct packed {
@@ -430,6 +479,7 @@ package bz_pkg;
     logic [NumThresholds-1:0][1:0] anomaly_mode;
     logic [ShiftWidth-1:0] dec_dense_shift;
     logic [ShiftWidth-1:0] dec_conv_shift;
+    bz_shape_t shape;
   } bz_cfg_t;
 
   // the decoder runs when any anomaly bit uses the reconstruction error

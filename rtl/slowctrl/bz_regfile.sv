@@ -72,7 +72,8 @@ module bz_regfile
       period_len: PeriodLenReset,
       anomaly_mode: '0,
       dec_dense_shift: DecDenseShiftReset,
-      dec_conv_shift: DecConvShiftReset
+      dec_conv_shift: DecConvShiftReset,
+      shape: ShapeReset
   };
 
   // Parameter address and readback register. Each store answers its own readbacks in
