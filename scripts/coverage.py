@@ -54,15 +54,17 @@ def load_cover_points(paths):
 
 
 def plan_points(path):
-    names = []
+    """Names of the plan's cover points, each once, in the order they first appear."""
+    names = {}
     for token in PLAN_POINT.findall(open(path, encoding="utf-8").read()):
         expanded = re.fullmatch(r"(.*)\[(\d+)\.\.(\d+)\]", token)
         if expanded:
             stem, low, high = expanded.group(1), int(expanded.group(2)), int(expanded.group(3))
-            names.extend(f"{stem}[{i}]" for i in range(low, high + 1))
-        elif token not in names:
-            names.append(token)
-    return names
+            for i in range(low, high + 1):
+                names.setdefault(f"{stem}[{i}]")
+        else:
+            names.setdefault(token)
+    return list(names)
 
 
 def report_cover_points(files, plan):
