@@ -579,6 +579,7 @@ module bz_capture
           cfg_i.anomaly_mode,
           cfg_i.dec_dense_shift,
           cfg_i.dec_conv_shift,
+          cfg_i.shape,
           slot_i.count,
           slot_i.period[PeriodWidth-1:PeriodLowWidth],
           side5_q.row
