@@ -10,7 +10,7 @@ module bz_dense
     input  logic          [$clog2(ConvOutSize)-1:0]                  in_row_i,
     input  logic                                                     in_valid_i,
     input  logic                                                     in_suspect_i,
-    // only dense_shift is used here
+    // only dense_shift and the shape are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  bz_cfg_t                                                  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -44,6 +44,7 @@ module bz_dense
         .in_valid_i      (in_valid_i),
         .in_suspect_i    (in_suspect_i),
         .dense_shift_i   (cfg_i.dense_shift),
+        .shape_i         (cfg_i.shape),
         .param_wr_i      (param_wr_i),
         .param_hit_o     (latent_hits[k]),
         .latent_o        (latents[k]),
@@ -105,6 +106,27 @@ module bz_dense
       param_hit_o.valid |->
       param_hit_o.addr >= ParamAddrWidth'(ParamDenseWeightBase) &&
       param_hit_o.addr < ParamAddrWidth'(ParamDenseBiasBase + NumLatents));
+
+  // Latents from LATENTS on are 0. The slices' shape copies follow the register file one
+  // cycle late and the output register loads a cycle before the valid.
+  logic [NumLatents-1:0] latent_nonzero;
+
+  always_comb begin
+    for (int k = 0; k < NumLatents; k++) begin
+      latent_nonzero[k] = latents_o[k] != '0;
+    end
+  end
+
+  // verilog_format: off
+  a_unused_latents_zero :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   latents_valid_o && !latents_suspect_o
+                   |-> (latent_nonzero >> (32'($past(cfg_i.shape.latents, 2)) + 1)) == '0);
+
+  a_unused_latents_silent :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   param_hit_o.valid |-> 32'(hit_latent) <= 32'($past(cfg_i.shape.latents, 2)));
+  // verilog_format: on
 `endif
 
 endmodule

@@ -13,6 +13,10 @@ module bz_dense_latent
     input  logic                                                  in_valid_i,
     input  logic                                                  in_suspect_i,
     input  logic          [         ShiftWidth-1:0]               dense_shift_i,
+    // dec_filters is the decoder's
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bz_shape_t                                             shape_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  bz_param_wr_t                                          param_wr_i,
     output bz_param_hit_t                                         param_hit_o,
     output logic          [        LatentWidth-1:0]               latent_o,
@@ -34,6 +38,7 @@ module bz_dense_latent
   localparam int unsigned WeightBase = ParamDenseWeightBase + Latent * DenseInputs;
   localparam int unsigned BiasAddr = ParamDenseBiasBase + Latent;
   localparam logic [RowWidth-1:0] LastRow = RowWidth'(ConvOutSize - 1);
+  localparam logic [LatentCountWidth-1:0] LastLatent = LatentCountWidth'(NumLatents - 1);
   localparam logic [ConvOutSize-1:0] FirstRowSelect = ConvOutSize'(1);
   localparam logic signed [LatentWidth-1:0] LatentMax = {1'b0, {(LatentWidth - 1) {1'b1}}};
   localparam logic signed [LatentWidth-1:0] LatentMin = {1'b1, {(LatentWidth - 1) {1'b0}}};
@@ -53,6 +58,18 @@ module bz_dense_latent
     logic valid;
     logic suspect;
   } out_ctl_t;
+
+  typedef struct packed {
+    logic conv_stride;
+    logic [FilterCountWidth-1:0] conv_filters;
+    logic [LatentCountWidth-1:0] latents;
+  } shape_copy_t;
+
+  localparam shape_copy_t ShapeCopyReset = '{
+      conv_stride: ShapeReset.conv_stride,
+      conv_filters: ShapeReset.conv_filters,
+      latents: ShapeReset.latents
+  };
 
   // Round half up and clamp to the latent range. The shift is made first and the last bit
   // shifted out is added after it, which keeps the carry to the six latent bits. A shift
@@ -82,6 +99,49 @@ module bz_dense_latent
       .rst_ni(rst_ni),
       .rst_no(rst_voted_n)
   );
+
+  // local copy of the shape
+  shape_copy_t shape_d;
+  shape_copy_t shape_q;
+  logic shape_mismatch;
+  logic [NumLatents-1:0] latents_in_use;
+  logic latent_used;
+
+  assign shape_d = '{
+          conv_stride: shape_i.conv_stride,
+          conv_filters: shape_i.conv_filters,
+          latents: shape_i.latents
+      };
+
+  bz_tmr_reg #(
+      .T(shape_copy_t),
+      .ResetValue(ShapeCopyReset)
+  ) u_shape (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (shape_d),
+      .q_o       (shape_q),
+      .mismatch_o(shape_mismatch)
+  );
+
+  assign latents_in_use = {NumLatents{1'b1}} >> (LastLatent - shape_q.latents);
+  assign latent_used = latents_in_use[Latent];
+
+  // Lanes of the row in use that carry a convolution output. The others multiply a zero
+  // input, so their weights and select copies are neither checked nor reported.
+  logic [ConvRowOutputs-1:0] lane_used;
+  logic [NumFilters-1:0] group_used;
+
+  always_comb begin
+    for (int e = 0; e < ConvRowOutputs; e++) begin
+      lane_used[e] = latent_used &&
+          conv_lane_used(shape_q.conv_stride, shape_q.conv_filters, 32'(in_row_i), e);
+    end
+    for (int f = 0; f < NumFilters; f++) begin
+      group_used[f] = lane_used[f*ConvOutSize];
+    end
+  end
 
   // working parameters of this latent
   logic [DenseInputs-1:0][WeightWidth-1:0] weight_words;
@@ -130,6 +190,7 @@ module bz_dense_latent
   // an upset, flags the slot.
   logic [ConvRowOutputs-1:0][WeightWidth-1:0] row_weights;
   logic [ConvRowOutputs-1:0] row_errors;
+  logic [ConvRowOutputs-1:0] row_errors_used;
   logic [NumFilters-1:0] select_wrong;
 
   for (genvar f = 0; f < NumFilters; f++) begin : g_filter
@@ -172,9 +233,10 @@ module bz_dense_latent
   logic [WordIndexWidth-1:0] error_word;
   bz_param_hit_t weight_hit;
 
-  assign select_error_used = in_valid_i && (|select_wrong);
-  assign weight_error_used = in_valid_i && (|row_errors);
-  assign error_input = InputIndexWidth'(first_set_index(FirstSetWidth'(row_errors)));
+  assign row_errors_used = row_errors & lane_used;
+  assign select_error_used = in_valid_i && (|(select_wrong & group_used));
+  assign weight_error_used = in_valid_i && (|row_errors_used);
+  assign error_input = InputIndexWidth'(first_set_index(FirstSetWidth'(row_errors_used)));
   assign error_word = {
     error_input[InputIndexWidth-1-:FilterWidth], in_row_i, error_input[ColumnWidth-1:0]
   };
@@ -210,7 +272,7 @@ module bz_dense_latent
   assign product_ctl_d = '{
           valid: in_valid_i,
           row: in_row_i,
-          suspect: in_suspect_i || (|row_errors) || select_error_used
+          suspect: in_suspect_i || (|row_errors_used) || select_error_used
       };
 
   bz_tmr_reg #(
@@ -328,7 +390,7 @@ module bz_dense_latent
   bz_param_hit_t bias_hit;
 
   assign first_row = row_sum_ctl_q.row == '0;
-  assign bias_error_used = row_sum_ctl_q.valid && first_row && bias_error;
+  assign bias_error_used = row_sum_ctl_q.valid && first_row && bias_error && latent_used;
 
   always_comb begin
     acc_d = (first_row ? DenseAccWidth'($signed(bias_word)) : acc_q) +
@@ -350,7 +412,7 @@ module bz_dense_latent
     acc_ctl_d.done = row_sum_ctl_q.valid && (row_sum_ctl_q.row == LastRow);
     acc_ctl_d.suspect = row_sum_ctl_q.suspect || row_sum_error;
     if (first_row) begin
-      acc_ctl_d.suspect = acc_ctl_d.suspect || bias_error;
+      acc_ctl_d.suspect = acc_ctl_d.suspect || (bias_error && latent_used);
     end else begin
       acc_ctl_d.suspect = acc_ctl_d.suspect || acc_ctl_q.suspect || acc_error;
     end
@@ -388,14 +450,14 @@ module bz_dense_latent
       .mismatch_o(shift_mismatch)
   );
 
-  // rounding and saturation
+  // rounding and saturation, a latent not in use gives 0
   logic [LatentWidth-1:0] latent_d;
   logic latent_error;
   out_ctl_t out_ctl_d;
   out_ctl_t out_ctl_q;
   logic out_ctl_mismatch;
 
-  assign latent_d = requantize(acc_q, shift_q);
+  assign latent_d = latent_used ? requantize(acc_q, shift_q) : '0;
 
   bz_par_reg #(
       .Width(LatentWidth)
@@ -453,7 +515,7 @@ module bz_dense_latent
         (out_ctl_q.valid && latent_error);
     events_o.tmr_mismatch = product_ctl_mismatch || partial_ctl_mismatch ||
         row_sum_ctl_mismatch || acc_ctl_mismatch || out_ctl_mismatch || shift_mismatch ||
-        hit_mismatch || weight_bank_mismatch || bias_bank_mismatch;
+        shape_mismatch || hit_mismatch || weight_bank_mismatch || bias_bank_mismatch;
   end
 
 `ifndef SYNTHESIS
@@ -482,6 +544,35 @@ module bz_dense_latent
       (param_hit_o.addr >= ParamAddrWidth'(WeightBase) &&
        param_hit_o.addr < ParamAddrWidth'(WeightBase + DenseInputs)) ||
       param_hit_o.addr == ParamAddrWidth'(BiasAddr));
+
+  // a reported word is one that the shape reads
+  logic [ParamAddrWidth-1:0] hit_offset;
+  int unsigned hit_lane;
+  int unsigned hit_step;
+
+  always_comb begin
+    hit_offset = param_hit_o.addr - ParamAddrWidth'(WeightBase);
+    hit_lane = 32'(hit_offset) / (ConvOutSize * ConvOutSize) * ConvOutSize +
+        32'(hit_offset) % ConvOutSize;
+    hit_step = 32'(hit_offset) / ConvOutSize % ConvOutSize;
+  end
+
+  // verilog_format: off
+  a_hit_latent_used :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   param_hit_o.valid |-> $past(latent_used));
+
+  a_hit_word_read :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   param_hit_o.valid && param_hit_o.addr != ParamAddrWidth'(BiasAddr)
+                   |-> conv_lane_used($past(shape_q.conv_stride), $past(shape_q.conv_filters),
+                                      hit_step, hit_lane));
+
+  // a latent not in use leaves as 0
+  a_unused_zero :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   latent_valid_o && !latent_error && !$past(latent_used) |-> latent_o == '0);
+  // verilog_format: on
 `endif
 
 endmodule

@@ -10,7 +10,7 @@ module bz_scorer
     input  logic                                               latents_valid_i,
     input  logic                                               latents_suspect_i,
     input  logic          [ EsumRawWidth-1:0]                  esum_i,
-    // only esum_shift is used here
+    // only esum_shift and LATENTS are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  bz_cfg_t                                            cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -69,6 +69,29 @@ module bz_scorer
     logic valid;
     logic suspect;
   } stage_ctl_t;
+
+  // local copy of LATENTS
+  logic [LatentCountWidth-1:0] latents_in_use_q;
+  logic shape_mismatch;
+  logic [NumLatents-1:0] latent_used;
+
+  bz_tmr_reg #(
+      .T(logic [LatentCountWidth-1:0]),
+      .ResetValue(ShapeReset.latents)
+  ) u_shape (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (cfg_i.shape.latents),
+      .q_o       (latents_in_use_q),
+      .mismatch_o(shape_mismatch)
+  );
+
+  always_comb begin
+    for (int k = 0; k < NumLatents; k++) begin
+      latent_used[k] = k <= int'(latents_in_use_q);
+    end
+  end
 
   // working parameters
   logic [NumLatents-1:0][MeanWidth-1:0] mean_words;
@@ -140,13 +163,15 @@ module bz_scorer
     assign thresholds[t] = {high_word, low_word};
   end
 
-  // difference to the mean, and the energy sum
+  // Difference to the mean, and the energy sum. The distance of a latent not in use is 0,
+  // so its mean and inverse variance do not reach the score.
   distance_stage_t distance_d;
   distance_stage_t distance_q;
   logic distance_error;
   stage_ctl_t distance_ctl_d;
   stage_ctl_t distance_ctl_q;
   logic distance_ctl_mismatch;
+  logic [NumLatents-1:0] mean_errors_used;
   logic mean_error_used;
   logic [EsumRawWidth-1:0] esum_shifted;
 
@@ -159,14 +184,21 @@ module bz_scorer
           DifferenceWidth'($signed(mean_words[k]));
       distance_d.distance[k] = difference[DifferenceWidth-1] ?
           DistanceWidth'(-difference) : DistanceWidth'(difference);
+      if (!latent_used[k]) begin
+        distance_d.distance[k] = '0;
+      end
     end
     distance_d.carry.latents = latents_i;
     distance_d.carry.esum = (esum_shifted > EsumRawWidth'(EsumMax)) ? EsumMax :
         esum_shifted[EsumWidth-1:0];
   end
 
-  assign mean_error_used = latents_valid_i && (|mean_errors);
-  assign distance_ctl_d  = '{valid: latents_valid_i, suspect: latents_suspect_i || (|mean_errors)};
+  assign mean_errors_used = mean_errors & latent_used;
+  assign mean_error_used = latents_valid_i && (|mean_errors_used);
+  assign distance_ctl_d = '{
+          valid: latents_valid_i,
+          suspect: latents_suspect_i || (|mean_errors_used)
+      };
 
   bz_par_reg #(
       .Width($bits(distance_stage_t))
@@ -240,6 +272,7 @@ module bz_scorer
   stage_ctl_t weighted_ctl_d;
   stage_ctl_t weighted_ctl_q;
   logic weighted_ctl_mismatch;
+  logic [NumLatents-1:0] inv_var_errors_used;
   logic inv_var_error_used;
 
   always_comb begin
@@ -250,10 +283,11 @@ module bz_scorer
     weighted_d.carry = square_q.carry;
   end
 
-  assign inv_var_error_used = square_ctl_q.valid && (|inv_var_errors);
+  assign inv_var_errors_used = inv_var_errors & latent_used;
+  assign inv_var_error_used = square_ctl_q.valid && (|inv_var_errors_used);
   assign weighted_ctl_d = '{
           valid: square_ctl_q.valid,
-          suspect: square_ctl_q.suspect || square_error || (|inv_var_errors)
+          suspect: square_ctl_q.suspect || square_error || (|inv_var_errors_used)
       };
 
   bz_par_reg #(
@@ -379,8 +413,8 @@ module bz_scorer
   logic [ThrWordWidth-1:0] threshold_word;
 
   // half h of threshold t is bit 2t + h of the flattened error vector, as in the address map
-  assign mean_latent = LatentIndexWidth'(first_set_index(FirstSetWidth'(mean_errors)));
-  assign inv_var_latent = LatentIndexWidth'(first_set_index(FirstSetWidth'(inv_var_errors)));
+  assign mean_latent = LatentIndexWidth'(first_set_index(FirstSetWidth'(mean_errors_used)));
+  assign inv_var_latent = LatentIndexWidth'(first_set_index(FirstSetWidth'(inv_var_errors_used)));
   assign threshold_word = ThrWordWidth'(first_set_index(FirstSetWidth'(threshold_errors)));
 
   always_comb begin
@@ -418,7 +452,7 @@ module bz_scorer
         (result_ctl_q.valid && result_error);
     events_o.tmr_mismatch = distance_ctl_mismatch || square_ctl_mismatch ||
         weighted_ctl_mismatch || score_ctl_mismatch || result_ctl_mismatch || hit_mismatch ||
-        |bank_mismatch || |threshold_mismatch;
+        shape_mismatch || |bank_mismatch || |threshold_mismatch;
   end
 
 `ifndef SYNTHESIS
@@ -435,6 +469,45 @@ module bz_scorer
       param_hit_o.valid |->
       param_hit_o.addr >= ParamAddrWidth'(ParamMeanBase) &&
       param_hit_o.addr < ParamAddrWidth'(ParamWords));
+
+  // a mean or inverse variance is reported only for a latent in use
+  logic [ParamAddrWidth-1:0] hit_latent;
+
+  assign hit_latent = param_hit_o.addr - ParamAddrWidth'(
+      (param_hit_o.addr < ParamAddrWidth'(ParamInvVarBase)) ? ParamMeanBase : ParamInvVarBase);
+
+  // verilog_format: off
+  a_hit_latent_used :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   param_hit_o.valid && param_hit_o.addr < ParamAddrWidth'(ParamScoreThrBase)
+                   |-> 32'(hit_latent) <= 32'($past(latents_in_use_q)));
+  // verilog_format: on
+
+  // Score over the latents in use, from the words seen at the distance stage. The means
+  // and inverse variances of the other latents take no part, so the score must not
+  // depend on them. The check is skipped when the shape or a used inverse variance
+  // changed between the distance and weighting stages.
+  logic [ScoreWidth-1:0] reference_score;
+  logic [NumLatents-1:0][InvVarWidth-1:0] used_inv_var;
+
+  always_comb begin
+    reference_score = '0;
+    for (int k = 0; k < NumLatents; k++) begin
+      int difference;
+      difference = int'($signed(latents_i[k])) - int'($signed(mean_words[k]));
+      used_inv_var[k] = latent_used[k] ? inv_var_words[k] : '0;
+      reference_score += ScoreWidth'(int'(used_inv_var[k]) * difference * difference);
+    end
+  end
+
+  // verilog_format: off
+  a_score_latents_used :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   score_ctl_q.valid && !score_ctl_q.suspect && !score_error
+                   && $past(latents_in_use_q, 2) == $past(latents_in_use_q, 4)
+                   && $past(used_inv_var, 2) == $past(used_inv_var, 4)
+                   |-> score_q.score == $past(reference_score, 4));
+  // verilog_format: on
 `endif
 
 endmodule

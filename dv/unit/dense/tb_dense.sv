@@ -131,6 +131,56 @@ module tb_dense;
   score_expect_t score_queue[$];
   int unsigned hits_seen[$];
 
+  // Layer shape of the reference, kept apart from cfg: stride 2 or 1, filters F and
+  // latents K in use.
+  int shape_stride = 2;
+  int shape_filters = NumFilters;
+  int shape_latents = NumLatents;
+
+  // dense input n = 16g + 4q + p carries a convolution output in use
+  function automatic bit input_carried(input int n);
+    int g;
+    int q;
+    int p;
+    int lane;
+    g = n / 16;
+    q = (n / 4) % 4;
+    p = n % 4;
+    lane = 4 * g + p;
+    if (shape_stride == 2) return g < shape_filters;
+    return q != 0 && lane < 24 && lane < 12 * shape_filters;
+  endfunction
+
+  // words that the shape reads, from the table of the specification
+  function automatic bit word_read(input int unsigned addr);
+    if (addr >= ParamDenseWeightBase && addr < ParamDenseBiasBase) begin
+      return (addr - ParamDenseWeightBase) / DenseInputs < shape_latents &&
+          input_carried((addr - ParamDenseWeightBase) % DenseInputs);
+    end
+    if (addr >= ParamDenseBiasBase && addr < ParamDenseBiasBase + NumLatents) begin
+      return addr - ParamDenseBiasBase < shape_latents;
+    end
+    if (addr >= ParamMeanBase && addr < ParamMeanBase + NumLatents) begin
+      return addr - ParamMeanBase < shape_latents;
+    end
+    if (addr >= ParamInvVarBase && addr < ParamInvVarBase + NumLatents) begin
+      return addr - ParamInvVarBase < shape_latents;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic set_shape(input int stride, input int filters, input int latents);
+    shape_stride  = stride;
+    shape_filters = filters;
+    shape_latents = latents;
+    @(negedge clk);
+    cfg.shape.conv_stride = (stride == 2);
+    cfg.shape.conv_filters = FilterCountWidth'(filters - 1);
+    cfg.shape.latents = LatentCountWidth'(latents - 1);
+    cfg.shape.dec_filters = FilterCountWidth'($urandom);
+    idle(2);
+  endtask
+
   // reference arithmetic
   function automatic longint round_shift(input longint value, input int shift);
     if (shift == 0) return value;
@@ -145,6 +195,7 @@ module tb_dense;
 
   function automatic int latent_model(input int k, input frame_t h, input int shift);
     longint sum;
+    if (k >= shape_latents) return 0;
     sum = dense_bias[k];
     for (int n = 0; n < DenseInputs; n++) sum += longint'(dense_weight[k][n]) * longint'(h[n]);
     if (sum >= (64'sd1 <<< (DenseAccWidth - 1)) || sum < -(64'sd1 <<< (DenseAccWidth - 1))) begin
@@ -154,7 +205,9 @@ module tb_dense;
   endfunction
 
   function automatic bit any_bad(input int unsigned base, input int unsigned count);
-    for (int unsigned a = base; a < base + count; a++) if (bad_parity[a]) return 1'b1;
+    for (int unsigned a = base; a < base + count; a++) begin
+      if (bad_parity[a] && word_read(a)) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -171,7 +224,7 @@ module tb_dense;
   function automatic longint score_model(input int values[NumLatents]);
     longint score;
     score = 0;
-    for (int k = 0; k < NumLatents; k++) begin
+    for (int k = 0; k < shape_latents; k++) begin
       score += longint'(inv_var[k]) * longint'((values[k] - mean[k]) * (values[k] - mean[k]));
     end
     return score;
@@ -324,6 +377,13 @@ module tb_dense;
     return h;
   endfunction
 
+  // a frame as the convolution gives it in the shape, 0 where no output is carried
+  function automatic frame_t shape_frame();
+    frame_t h;
+    for (int n = 0; n < DenseInputs; n++) h[n] = input_carried(n) ? ActWidth'($urandom) : '0;
+    return h;
+  endfunction
+
   function automatic frame_t constant_frame(input int value);
     frame_t h;
     for (int n = 0; n < DenseInputs; n++) h[n] = ActWidth'(value);
@@ -438,9 +498,15 @@ module tb_dense;
 
   // parity events, counted while a word is known bad
   int unsigned parity_events = 0;
+  int unsigned tmr_events = 0;
+  bit copy_upset = 1'b0;
   always @(negedge clk) begin
     if (dense_events.parity_hit || scorer_events.parity_hit) parity_events++;
-    check(!dense_events.tmr_mismatch && !scorer_events.tmr_mismatch, "tmr mismatch without upset");
+    if (dense_events.tmr_mismatch || scorer_events.tmr_mismatch) tmr_events++;
+    if (!copy_upset) begin
+      check(!dense_events.tmr_mismatch && !scorer_events.tmr_mismatch,
+            "tmr mismatch without upset");
+    end
   end
 
   // upsets in datapath registers, in one of four latent slices
@@ -520,6 +586,220 @@ module tb_dense;
     join_none
   endtask
 
+  // words drawn for the shape tests
+  function automatic int unsigned read_weight();
+    int k;
+    int n;
+    do begin
+      k = $urandom_range(shape_latents - 1);
+      n = $urandom_range(DenseInputs - 1);
+    end while (!input_carried(
+        n
+    ));
+    return ParamDenseWeightBase + k * DenseInputs + n;
+  endfunction
+
+  // none when every weight is read
+  function automatic int unread_weight();
+    int k;
+    int n;
+    bit some_input_unused;
+    some_input_unused = 1'b0;
+    for (int i = 0; i < DenseInputs; i++) if (!input_carried(i)) some_input_unused = 1'b1;
+    if (shape_latents == NumLatents && !some_input_unused) return -1;
+    if (shape_latents < NumLatents && (!some_input_unused || $urandom_range(1) == 0)) begin
+      k = $urandom_range(NumLatents - 1, shape_latents);
+      n = $urandom_range(DenseInputs - 1);
+    end else begin
+      k = $urandom_range(shape_latents - 1);
+      do n = $urandom_range(DenseInputs - 1); while (input_carried(n));
+    end
+    return ParamDenseWeightBase + k * DenseInputs + n;
+  endfunction
+
+  int unsigned shape_slots = 0;
+  int unsigned exact_scores = 0;
+  int unsigned read_upsets = 0;
+  int unsigned unread_upsets = 0;
+  int unsigned select_flags = 0;
+  int unsigned select_silent = 0;
+
+  task automatic bad_weight(input int unsigned addr, input bit bad);
+    set_dense_weight((addr - ParamDenseWeightBase) / DenseInputs,
+                     (addr - ParamDenseWeightBase) % DenseInputs, $urandom_range(255) - 128, bad);
+  endtask
+
+  // a word with bad parity is reported and flags the slot if the shape reads it, and is
+  // silent otherwise
+  task automatic upset_word(input int unsigned addr, input string what);
+    int unsigned events_before;
+    bit read;
+    read = word_read(addr);
+    events_before = parity_events;
+    send_slot(shape_frame());
+    send_slot(shape_frame(), -1, 1);
+    drain();
+    if (read) begin
+      read_upsets++;
+      expect_hits(addr, $sformatf("%s %0d read", what, addr));
+      check(parity_events >= events_before + 2, $sformatf(
+            "%s %0d read: %0d parity events", what, addr, parity_events - events_before));
+    end else begin
+      unread_upsets++;
+      expect_no_hits($sformatf("%s %0d not read", what, addr));
+      check(parity_events == events_before, $sformatf(
+            "%s %0d not read: %0d parity events", what, addr, parity_events - events_before));
+    end
+  endtask
+
+  task automatic run_shape(input int stride, input int filters, input int latents);
+    frame_t h;
+    int unsigned addr;
+    int unread;
+    int k;
+    $display("shape: stride %0d, %0d filters, %0d latents", stride, filters, latents);
+    set_shape(stride, filters, latents);
+
+    // every word random, read or not
+    load_dense(FillRandom);
+    load_scorer();
+    cfg.dense_shift = 12;
+    for (int s = 0; s < 16; s++) begin
+      send_slot(shape_frame(), -1, (s % 4 == 3) ? 2 : 0);
+      shape_slots++;
+    end
+    drain();
+    expect_no_hits("shape slots");
+
+    // thresholds one below and at the score, so the anomaly bits give the score exactly
+    for (int s = 0; s < 3; s++) begin
+      int values[NumLatents];
+      longint score;
+      h = shape_frame();
+      for (int i = 0; i < NumLatents; i++) values[i] = latent_model(i, h, cfg.dense_shift);
+      score = score_model(values);
+      set_threshold(0, (score > 0) ? score - 1 : 0);
+      set_threshold(1, score);
+      send_slot(h);
+      drain();
+      if (score > 0) exact_scores++;
+    end
+
+    // unread words rewritten at random between two runs of one frame
+    h = shape_frame();
+    send_slot(h);
+    drain();
+    for (int i = 0; i < 24; i++) begin
+      unread = unread_weight();
+      if (unread >= 0) bad_weight(unread, 1'b0);
+    end
+    for (int i = latents; i < NumLatents; i++) begin
+      set_dense_bias(i, $urandom_range(65535) - 32768);
+      set_mean(i, $urandom_range(63) - 32);
+      set_inv_var(i, $urandom_range(255));
+    end
+    send_slot(h);
+    drain();
+    expect_no_hits("unread words rewritten");
+
+    // parity upsets in read and unread weights
+    for (int trial = 0; trial < 3; trial++) begin
+      addr = read_weight();
+      bad_weight(addr, 1'b1);
+      upset_word(addr, "dense weight");
+      bad_weight(addr, 1'b0);
+      unread = unread_weight();
+      if (unread >= 0) begin
+        bad_weight(unread, 1'b1);
+        upset_word(unread, "dense weight");
+        bad_weight(unread, 1'b0);
+      end
+    end
+
+    // bias, mean and inverse variance of a latent in use and of one not in use
+    for (int used = 0; used < 2; used++) begin
+      if (used == 1) k = $urandom_range(latents - 1);
+      else if (latents < NumLatents) k = $urandom_range(NumLatents - 1, latents);
+      else continue;
+      set_dense_bias(k, $urandom_range(65535) - 32768, 1'b1);
+      upset_word(ParamDenseBiasBase + k, "dense bias");
+      set_dense_bias(k, $urandom_range(65535) - 32768);
+      set_mean(k, $urandom_range(63) - 32, 1'b1);
+      upset_word(ParamMeanBase + k, "mean");
+      set_mean(k, $urandom_range(63) - 32);
+      set_inv_var(k, $urandom_range(255), 1'b1);
+      upset_word(ParamInvVarBase + k, "inverse variance");
+      set_inv_var(k, $urandom_range(255));
+    end
+
+    // the thresholds are read in every shape
+    set_threshold(1, threshold[1], 1'b0, 1'b1);
+    upset_word(ParamScoreThrBase + 3, "threshold high word");
+    set_threshold(1, threshold[1]);
+    send_slot(shape_frame());
+    drain();
+    expect_no_hits("shape words repaired");
+  endtask
+
+  // One copy of a shape copy is upset while slots pass. The vote keeps the shape, and the
+  // mismatch event lasts one cycle.
+  task automatic upset_shape_copy(input int unsigned target);
+    int unsigned events_before;
+    events_before = tmr_events;
+    copy_upset = 1'b1;
+    fork
+      begin
+        repeat (3) @(posedge clk);
+        #0.2;
+        case (target)
+          0: u_dense.g_latent[0].u_latent.u_shape.g_copy[1].value_q[7] ^= 1'b1;
+          1: u_dense.g_latent[5].u_latent.u_shape.g_copy[0].value_q[1] ^= 1'b1;
+          2: u_dense.g_latent[15].u_latent.u_shape.g_copy[2].value_q[4] ^= 1'b1;
+          default: u_scorer.u_shape.g_copy[1].value_q[2] ^= 1'b1;
+        endcase
+      end
+    join_none
+    send_slot(shape_frame());
+    send_slot(shape_frame());
+    drain();
+    copy_upset = 1'b0;
+    check(tmr_events == events_before + 1, $sformatf(
+          "shape copy %0d upset: %0d mismatch events", target, tmr_events - events_before));
+    expect_no_hits("shape copy upset");
+  endtask
+
+  // One bit of a row select copy, flipped while row `row` is on the inputs: latent 3 group 7
+  // (lanes 28 to 31), latent 3 group 1, latent 3 group 2 and latent 12 group 0.
+  task automatic flip_shape_select(input int unsigned target, input int unsigned row,
+                                   input bit flagged);
+    int unsigned events_before;
+    events_before = parity_events;
+    fork
+      begin
+        int unsigned bit_index;
+        repeat (row + 1) @(negedge clk);
+        bit_index = $urandom_range(ConvOutSize - 1);
+        case (target)
+          0: `DENSE_SLICE(3).g_filter[7].select_q[bit_index] ^= 1'b1;
+          1: `DENSE_SLICE(3).g_filter[1].select_q[bit_index] ^= 1'b1;
+          2: `DENSE_SLICE(3).g_filter[2].select_q[bit_index] ^= 1'b1;
+          default: `DENSE_SLICE(12).g_filter[0].select_q[bit_index] ^= 1'b1;
+        endcase
+      end
+    join_none
+    send_slot(shape_frame(), -1, 2, flagged ? UpsetDense : UpsetNone);
+    drain();
+    expect_no_hits("select copy");
+    if (flagged) begin
+      select_flags++;
+      check(parity_events > events_before, $sformatf("select %0d row %0d: no event", target, row));
+    end else begin
+      select_silent++;
+      check(parity_events == events_before, $sformatf(
+            "select %0d row %0d: %0d events", target, row, parity_events - events_before));
+    end
+  endtask
+
   initial begin
     frame_t h;
     int unsigned word;
@@ -529,6 +809,7 @@ module tb_dense;
 
     void'($urandom(32'h5eed_d5e0));
     cfg = '0;
+    cfg.shape = ShapeReset;
     cfg.dense_shift = DenseShiftReset;
     cfg.esum_shift = EsumShiftReset;
     cfg.run = 1'b1;
@@ -719,6 +1000,39 @@ module tb_dense;
     end
     expect_no_hits("datapath upsets");
 
+    // layer shapes: four filters at stride 2 and two at stride 1, with 1, 8 and 16 latents,
+    // then a few more
+    begin
+      int shapes[10][3] = '{
+          '{2, 4, 1},
+          '{2, 4, 8},
+          '{2, 4, 16},
+          '{1, 2, 1},
+          '{1, 2, 8},
+          '{1, 2, 16},
+          '{1, 1, 5},
+          '{2, 1, 3},
+          '{2, 7, 12},
+          '{2, 8, 16}
+      };
+      foreach (shapes[i]) run_shape(shapes[i][0], shapes[i][1], shapes[i][2]);
+    end
+    set_shape(1, 2, 8);
+    for (int target = 0; target < 4; target++) upset_shape_copy(target);
+
+    // at stride 1 with two filters, a wrong select copy counts only in a group and step that
+    // the shape reads, and only for a latent in use
+    for (int trial = 0; trial < 3; trial++) begin
+      flip_shape_select(0, $urandom_range(1, 3), 1'b0);
+      flip_shape_select(1, 0, 1'b0);
+      flip_shape_select(1, $urandom_range(1, 3), 1'b1);
+      flip_shape_select(2, $urandom_range(1, 3), 1'b1);
+      flip_shape_select(3, $urandom_range(3), 1'b0);
+    end
+    set_shape(2, NumFilters, NumLatents);
+    load_dense(FillRandom);
+    load_scorer();
+
     // reset in mid-traffic drops the slots in flight
     send_slot(random_frame());
     send_slot(random_frame());
@@ -744,6 +1058,14 @@ module tb_dense;
           anomaly_seen[1],
           anomaly_seen[3]
           ));
+    check(shape_slots == 160 && exact_scores >= 20, $sformatf(
+          "%0d shape slots, %0d exact scores", shape_slots, exact_scores));
+    check(read_upsets >= 60 && unread_upsets >= 40, $sformatf(
+          "upsets in read words %0d, in unread words %0d", read_upsets, unread_upsets));
+    check(select_flags == 6 && select_silent == 9, $sformatf(
+          "select copies flagged %0d, silent %0d", select_flags, select_silent));
+    $display("shapes: slots %0d, exact scores %0d, upsets in read words %0d, in unread words %0d",
+             shape_slots, exact_scores, read_upsets, unread_upsets);
     check(wide_scores >= 8, $sformatf("%0d scores above 16 bits between the thresholds", wide_scores
           ));
     $display("latents at 31, at -32 and inside: %0d, %0d, %0d", latents_high, latents_low,

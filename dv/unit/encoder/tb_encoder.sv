@@ -32,6 +32,7 @@ module tb_encoder;
     int esum;
     longint score;
     int act[NumChannels];
+    int shape;
   } expect_t;
 
   // what the decoder stand-in answers for a slot
@@ -113,6 +114,13 @@ module tb_encoder;
   int inv_var[NumLatents];
   longint threshold[NumThresholds];
 
+  // Layer shape of the reference, kept apart from cfg: stride 2 or 1, filters F and
+  // latents K in use, and the index of the shape in the test's list.
+  int shape_stride = 2;
+  int shape_filters = NumFilters;
+  int shape_latents = NumLatents;
+  int shape_index = -1;
+
   function automatic longint round_shift(input longint value, input int shift);
     if (shift == 0) return value;
     return (value + (64'sd1 <<< (shift - 1))) >>> shift;
@@ -144,24 +152,48 @@ module tb_encoder;
       result.act[c] = int'(act[c]);
     end
 
-    for (int f = 0; f < NumFilters; f++) begin
-      for (int i = 0; i < ConvOutSize; i++) begin
-        for (int j = 0; j < ConvOutSize; j++) begin
-          longint y;
-          y = conv_bias[f];
-          for (int u = 0; u < KernelSize; u++) begin
-            for (int v = 0; v < KernelSize; v++) begin
-              int row;
-              int column;
-              row = 2 * i - 1 + u;
-              column = 2 * j - 1 + v;
-              if (row >= 0 && row < GridSize && column >= 0 && column < GridSize) begin
-                y += conv_weight[f][u][v] * act[row*GridSize+column];
-              end
+    // dense input n = 16g + 4q + p, at stride 1 lane l = 4g + p of step q
+    for (int n = 0; n < DenseInputs; n++) begin
+      int g;
+      int q;
+      int p;
+      int f;
+      int r;
+      int c;
+      int lane;
+      bit carried;
+      g = n / 16;
+      q = (n / 4) % 4;
+      p = n % 4;
+      lane = 4 * g + p;
+      if (shape_stride == 2) begin
+        carried = g < shape_filters;
+        f = g;
+        r = 2 * q;
+        c = 2 * p;
+      end else begin
+        carried = q != 0 && lane < 24 && lane < 12 * shape_filters;
+        f = lane / 12;
+        r = 2 * q - 1 + (lane % 12) / 6;
+        c = lane % 6 + 1;
+      end
+      h[n] = 0;
+      if (carried) begin
+        longint y;
+        y = conv_bias[f];
+        // window centred on grid row r and column c, zero outside the grid
+        for (int u = 0; u < KernelSize; u++) begin
+          for (int v = 0; v < KernelSize; v++) begin
+            int row;
+            int column;
+            row = r - 1 + u;
+            column = c - 1 + v;
+            if (row >= 0 && row < GridSize && column >= 0 && column < GridSize) begin
+              y += conv_weight[f][u][v] * act[row*GridSize+column];
             end
           end
-          h[16*f+4*i+j] = clamp(round_shift(clamp(y, 0, y), cfg.conv_shift), 0, 255);
         end
+        h[n] = clamp(round_shift(clamp(y, 0, y), cfg.conv_shift), 0, 255);
       end
     end
 
@@ -170,9 +202,13 @@ module tb_encoder;
       longint z;
       z = dense_bias[k];
       for (int n = 0; n < DenseInputs; n++) z += dense_weight[k][n] * h[n];
-      result.latents[k] = int'(clamp(round_shift(z, cfg.dense_shift), -32, 31));
-      score += inv_var[k] * (result.latents[k] - mean[k]) * (result.latents[k] - mean[k]);
+      result.latents[k] = 0;
+      if (k < shape_latents) begin
+        result.latents[k] = int'(clamp(round_shift(z, cfg.dense_shift), -32, 31));
+        score += inv_var[k] * (result.latents[k] - mean[k]) * (result.latents[k] - mean[k]);
+      end
     end
+    result.shape = shape_index;
     for (int t = 0; t < NumThresholds; t++) result.anomaly[t] = score > threshold[t];
     result.score = score;
     result.esum = int'(clamp(energy_sum >> cfg.esum_shift, 0, 1023));
@@ -350,6 +386,8 @@ module tb_encoder;
   int unsigned distance_set[NumThresholds] = '{default: 0};
   int unsigned modes_compared[int];
   int unsigned tmr_upsets = 0;
+  int unsigned shape_compared[int];
+  int unsigned hits_before_shapes = 0;
 
   // one slot of input words, with the framing faults the grid must catch
   task automatic send_slot(input slot_kind_e kind, input frame_t x);
@@ -462,6 +500,10 @@ module tb_encoder;
 
         if (item.present && !trig_req.suspect) begin
           present_checked++;
+          if (item.shape >= 0) begin
+            if (!shape_compared.exists(item.shape)) shape_compared[item.shape] = 0;
+            shape_compared[item.shape]++;
+          end
           scores_seen.push_back(item.score);
           for (int k = 0; k < NumLatents; k++) begin
             logic signed [LatentWidth-1:0] latent;
@@ -543,6 +585,7 @@ module tb_encoder;
     cfg.esum_shift = 6;
     cfg.period_len = PeriodLenReset;
     cfg.latency = LatencyReset;
+    cfg.shape = ShapeReset;
 
     repeat (4) @(negedge clk);
     rst_n = '1;
@@ -693,6 +736,118 @@ module tb_encoder;
     join_none
     for (int s = 0; s < 5 * ModeSlots + 2; s++) send_slot(SlotFrame, random_frame(50));
 
+    // Layer shapes, each set with the run flag low for one cycle between two slots: four
+    // filters at stride 2 and two at stride 1, with 1, 8 and 16 latents, then one filter at
+    // stride 1. Parity upsets go into words that the shape does not read and into one that
+    // it reads.
+    begin
+      int shapes[8][3] = '{
+          '{2, 4, 1},
+          '{2, 4, 8},
+          '{2, 4, 16},
+          '{1, 2, 1},
+          '{1, 2, 8},
+          '{1, 2, 16},
+          '{1, 1, 4},
+          '{2, 8, 16}
+      };
+      int unsigned unread_words[$];
+      hits_before_shapes = hits_of_bad_word;
+      foreach (shapes[i]) begin
+        cfg.run = 1'b0;
+        shape_stride = shapes[i][0];
+        shape_filters = shapes[i][1];
+        shape_latents = shapes[i][2];
+        shape_index = i;
+        cfg.shape.conv_stride = (shape_stride == 2);
+        cfg.shape.conv_filters = FilterCountWidth'(shape_filters - 1);
+        cfg.shape.latents = LatentCountWidth'(shape_latents - 1);
+        cfg.shape.dec_filters = FilterCountWidth'($urandom);
+        fork
+          begin
+            @(negedge clk);
+            cfg.run = 1'b1;
+          end
+        join_none
+        if (shape_stride == 1 && shape_latents == 8) begin
+          // unread: a weight of step 0, one of lane 25, one of latent 12 and the bias,
+          // mean and inverse variance of latent 12
+          unread_words = '{
+              ParamDenseWeightBase + 3 * DenseInputs + 16 * 1 + 2,
+              ParamDenseWeightBase + 2 * DenseInputs + 16 * 6 + 4 * 2 + 1,
+              ParamDenseWeightBase + 12 * DenseInputs + 16 * 2 + 4 * 3,
+              ParamDenseBiasBase + 12,
+              ParamMeanBase + 12,
+              ParamInvVarBase + 12
+          };
+          // read: latent 7, filter 1 at centre (6, 6), lane 23 of step 3
+          k = 7;
+          n = 16 * 5 + 4 * 3 + 3;
+          bad_word = ParamDenseWeightBase + k * DenseInputs + n;
+          fork
+            begin
+              repeat (8) @(negedge clk);
+              foreach (unread_words[w]) begin
+                param_wr.valid  = 1'b1;
+                param_wr.addr   = ParamAddrWidth'(unread_words[w]);
+                param_wr.data   = ParamDataWidth'($urandom);
+                param_wr.parity = !map_parity(EncoderMap, param_wr.addr, param_wr.data);
+                @(negedge clk);
+              end
+              param_wr.valid  = 1'b1;
+              param_wr.addr   = ParamAddrWidth'(bad_word);
+              param_wr.data   = ParamDataWidth'(dense_weight[k][n]);
+              param_wr.parity = !map_parity(EncoderMap, param_wr.addr, param_wr.data);
+              bad_word_from   = cycle + ParamWriteDelay;
+              bad_word_to     = -1;
+              @(negedge clk);
+              param_wr = '0;
+              repeat (30) @(negedge clk);
+              param_wr.valid = 1'b1;
+              param_wr.addr = ParamAddrWidth'(bad_word);
+              param_wr.data = ParamDataWidth'(dense_weight[k][n]);
+              param_wr.parity = map_parity(EncoderMap, param_wr.addr, param_wr.data);
+              bad_word_to = cycle + ParamWriteDelay;
+              @(negedge clk);
+              param_wr = '0;
+            end
+          join_none
+        end
+        // a bad word that the shape reads flags the slots for 30 cycles, so more slots go there
+        for (int s = 0; s < ((unread_words.size() > 0) ? 30 : 20); s++) begin
+          send_slot(SlotFrame, random_frame(50));
+        end
+        // the unread words go back to their values while the shape still ignores them
+        if (unread_words.size() > 0) begin
+          fork
+            begin
+              foreach (unread_words[w]) begin
+                int unsigned word;
+                int value;
+                word = unread_words[w];
+                if (word >= ParamInvVarBase) value = inv_var[word-ParamInvVarBase];
+                else if (word >= ParamMeanBase) value = mean[word-ParamMeanBase];
+                else if (word >= ParamDenseBiasBase) value = dense_bias[word-ParamDenseBiasBase];
+                else begin
+                  value = dense_weight[(word-ParamDenseWeightBase)/DenseInputs]
+                      [(word-ParamDenseWeightBase)%DenseInputs];
+                end
+                param_wr.valid  = 1'b1;
+                param_wr.addr   = ParamAddrWidth'(word);
+                param_wr.data   = ParamDataWidth'(value);
+                param_wr.parity = map_parity(EncoderMap, param_wr.addr, param_wr.data);
+                @(negedge clk);
+              end
+              param_wr = '0;
+              unread_words.delete();
+            end
+          join_none
+          send_slot(SlotFrame, random_frame(50));
+          send_slot(SlotFrame, random_frame(50));
+        end
+      end
+    end
+
     // the input stops, and the slots go on without frames
     for (int s = 0; s < 12; s++) send_slot(SlotEmpty, random_frame(0));
     fe_valid = 1'b0;
@@ -719,7 +874,15 @@ module tb_encoder;
     check(hits_of_bad_word >= 8, $sformatf("%0d reports of the bad word", hits_of_bad_word));
     check(hits_of_other_words == 0, $sformatf("%0d reports of good words", hits_of_other_words));
     check(tmr_upsets == 9, $sformatf("%0d copy upsets made", tmr_upsets));
+    check(hits_of_bad_word > hits_before_shapes, "no report of the read word at stride 1");
+    check(shape_compared.num() == 8, $sformatf(
+          "frames compared in %0d shapes", shape_compared.num()));
+    foreach (shape_compared[i]) begin
+      check(shape_compared[i] >= 8, $sformatf(
+            "%0d frames compared in shape %0d", shape_compared[i], i));
+    end
     $display("lock in cycle %0d", lock_cycle);
+    foreach (shape_compared[i]) $display("shape %0d: %0d frames compared", i, shape_compared[i]);
     $display("requests %0d, frames compared %0d, suspect %0d, checks %0d, errors %0d", requests,
              present_checked, suspect_seen, checks, errors);
     $display("decoder: flagged %0d, ignored %0d, frames decided by a recon bit %0d",
