@@ -102,6 +102,7 @@ module bz_regfile
     logic [NumSticky-1:0] sticky_clear;
     logic refused;
     logic latency_refused;
+    logic shape_refused;
   } bus_state_t;
 
   logic rst_n;
@@ -164,6 +165,7 @@ module bz_regfile
         end
         RegSnapCrossing: wide_value = WideWidth'(snap_crossing_i);
         RegSnapPeriod: wide_value = snap_period_i;
+        RegShape: wide_value = WideWidth'(cfg_q.shape);
         default: wide_read = 1'b0;
       endcase
     end
@@ -219,6 +221,7 @@ module bz_regfile
   // next state
   logic setting_write;
   logic latency_in_range;
+  bz_shape_t shape_written;
   logic readback_start;
   space_addr_t readback_addr;
   logic load_start;
@@ -228,6 +231,7 @@ module bz_regfile
 
   assign latency_in_range = (wdata >= RegDataWidth'(LatencyMin))
       && (wdata <= RegDataWidth'(LatencyMax));
+  assign shape_written = bz_shape_t'(ShapeWidth'({wdata, bus_q.staging}));
   assign response_taken = ws_rsp_i.valid && (param_q.outstanding != '0);
   assign dec_response_taken = dec_ws_rsp_i.valid && (param_q.dec_outstanding != '0);
 
@@ -242,6 +246,7 @@ module bz_regfile
     bus_d.sticky_clear = '0;
     bus_d.refused = 1'b0;
     bus_d.latency_refused = 1'b0;
+    bus_d.shape_refused = 1'b0;
     setting_write = 1'b0;
     readback_start = 1'b0;
     readback_addr = param_q.addr;
@@ -326,7 +331,7 @@ module bz_regfile
           if (!cfg_q.run) cfg_d.dec_conv_shift = wdata[ShiftWidth-1:0];
         end
 
-        RegPrbsLen, RegPeriodLen, RegParamAddr, RegParamData: bus_d.staging = wdata;
+        RegPrbsLen, RegPeriodLen, RegParamAddr, RegParamData, RegShape: bus_d.staging = wdata;
 
         RegPrbsLen + RegAddrWidth'(1): begin
           setting_write = 1'b1;
@@ -336,6 +341,19 @@ module bz_regfile
         RegPeriodLen + RegAddrWidth'(1): begin
           setting_write = 1'b1;
           if (!cfg_q.run) cfg_d.period_len = CrossingWidth'({wdata, bus_q.staging});
+        end
+
+        // A shape the convolution cannot run is refused as a whole. In the run state every
+        // SHAPE write is refused as a setting, and the shape refusal is not flagged.
+        RegShape + RegAddrWidth'(1): begin
+          setting_write = 1'b1;
+          if (!cfg_q.run) begin
+            if (shape_allowed(shape_written.conv_stride, shape_written.conv_filters)) begin
+              cfg_d.shape = shape_written;
+            end else begin
+              bus_d.shape_refused = 1'b1;
+            end
+          end
         end
 
         RegParamAddr + RegAddrWidth'(1): begin
@@ -360,7 +378,7 @@ module bz_regfile
       if (setting_write && cfg_q.run) begin
         bus_d.refused = 1'b1;
       end
-      if (bus_d.latency_refused) begin
+      if (bus_d.latency_refused || bus_d.shape_refused) begin
         bus_d.refused = 1'b1;
       end
     end
@@ -491,6 +509,7 @@ module bz_regfile
     events_o.tmr_mismatch = cfg_mismatch || param_mismatch || bus_mismatch;
     events_o.refused_write = bus_q.refused;
     events_o.latency_refused = bus_q.latency_refused;
+    events_o.shape_refused = bus_q.shape_refused;
   end
 
   // assertions
@@ -519,7 +538,8 @@ module bz_regfile
         cfg_o.period_len,
         cfg_o.anomaly_mode,
         cfg_o.dec_dense_shift,
-        cfg_o.dec_conv_shift
+        cfg_o.dec_conv_shift,
+        cfg_o.shape
       }
   ));
 
@@ -580,6 +600,18 @@ module bz_regfile
   latency_refusal_counted :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       events_o.latency_refused |-> events_o.refused_write);
+
+  shape_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      shape_allowed(cfg_o.shape.conv_stride, cfg_o.shape.conv_filters));
+
+  shape_refusal_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      events_o.shape_refused |-> events_o.refused_write && !$past(cfg_o.run));
+
+  refused_shape_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      bus_d.shape_refused |=> $stable(cfg_o.shape));
 `endif
 
 endmodule

@@ -72,6 +72,7 @@ module bz_seu_mgr
     sticky_set[StickyDecGoldenCorrected] = events_i.dec_golden_corrected;
     sticky_set[StickyDecGoldenUncorrectable] = events_i.dec_golden_uncorrectable;
     sticky_set[StickyDecParity] = events_i.dec_parity_hit;
+    sticky_set[StickyShapeRefused] = events_i.shape_refused;
   end
 
   // saturating counters, a clear beats an event

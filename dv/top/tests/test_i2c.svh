@@ -104,6 +104,6 @@ task automatic test_i2c();
 
   // unmapped addresses
   env.reg_check(8'h19, 2);
-  env.reg_check(8'h52, 4);
+  env.reg_check(8'h54, 4);
   pass_or_fail(0, 0);
 endtask

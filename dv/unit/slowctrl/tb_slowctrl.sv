@@ -26,7 +26,8 @@ module tb_slowctrl;
       period_len: 12'hFFF,
       anomaly_mode: '0,
       dec_dense_shift: 5'd6,
-      dec_conv_shift: 5'd8
+      dec_conv_shift: 5'd8,
+      shape: 11'h7FF
   };
   localparam int unsigned Rates[3] = '{100, 400, 1000};
   localparam logic [6:0] OtherAddrs[5] = '{7'h48, 7'h4C, 7'h4F, 7'h50, 7'h2D};
@@ -311,6 +312,7 @@ module tb_slowctrl;
     logic [3:0] anomaly_mode;
     logic [4:0] dec_dense_shift;
     logic [4:0] dec_conv_shift;
+    logic [10:0] shape;
     logic [12:0] param_addr;
     logic [15:0] readback;
     bit readback_uncorrectable;
@@ -343,6 +345,7 @@ module tb_slowctrl;
     model.anomaly_mode = 0;
     model.dec_dense_shift = 6;
     model.dec_conv_shift = 8;
+    model.shape = 11'h7FF;
     model.param_addr = 0;
     model.readback = 0;
     model.readback_uncorrectable = 0;
@@ -358,10 +361,16 @@ module tb_slowctrl;
     if (model.counter[index] < CounterMax) model.counter[index]++;
   endfunction
 
-  function automatic void model_refuse(input bit latency);
+  function automatic void model_refuse(input bit latency, input bit shape = 1'b0);
     model_count(13);
     model.sticky[10] = 1'b1;
     if (latency) model.sticky[11] = 1'b1;
+    if (shape) model.sticky[17] = 1'b1;
+  endfunction
+
+  // stride 1 (bit 3 clear) runs one or two convolution filters only
+  function automatic bit model_shape_allowed(input logic [10:0] shape);
+    return shape[3] || shape[2:0] <= 3'd1;
   endfunction
 
   // encoder words at 0 to 2372, decoder words at 4096 to 6348
@@ -409,6 +418,7 @@ module tb_slowctrl;
       8'h1C:   return 16'(snap_crossing);
       8'h1E:   return snap_period;
       8'h50:   return dec_store_bad_valid ? 16'h8000 | 16'(DecBase + dec_store_bad_addr) : 16'h0000;
+      8'h52:   return 16'(model.shape);
       default: return 16'hxxxx;
     endcase
   endfunction
@@ -416,7 +426,7 @@ module tb_slowctrl;
   function automatic bit model_is_wide(input logic [7:0] addr);
     logic [7:0] base = {addr[7:1], 1'b0};
     if (base >= 8'h20 && base < 8'h20 + 2 * NumCounters) return 1;
-    return base inside {8'h0E, 8'h10, 8'h14, 8'h16, 8'h1A, 8'h1C, 8'h1E, 8'h50};
+    return base inside {8'h0E, 8'h10, 8'h14, 8'h16, 8'h1A, 8'h1C, 8'h1E, 8'h50, 8'h52};
   endfunction
 
   function automatic logic [7:0] model_read(input logic [7:0] addr);
@@ -437,7 +447,7 @@ module tb_slowctrl;
     end
     case (addr)
       8'h00: value = 8'hB2;
-      8'h01: value = 8'h02;
+      8'h01: value = 8'h03;
       8'h02: value = {7'b0, model.run_request};
       8'h03:
       value = {
@@ -453,7 +463,7 @@ module tb_slowctrl;
       8'h04: value = model.sticky[7:0];
       8'h05: value = model.sticky[15:8];
       8'h06: value = {4'b0, model.anomaly_mode};
-      8'h07: value = {7'b0, model.sticky[16]};
+      8'h07: value = {6'b0, model.sticky[17:16]};
       8'h08: value = model.latency;
       8'h09: value = {3'b0, model.act_shift};
       8'h0A: value = {3'b0, model.conv_shift};
@@ -477,7 +487,7 @@ module tb_slowctrl;
       end
       8'h04: model.sticky[7:0] &= ~data;
       8'h05: model.sticky[15:8] &= ~data;
-      8'h07: model.sticky[16] &= ~data[0];
+      8'h07: model.sticky[17:16] &= ~data[1:0];
       8'h08: begin
         if (data < LatencyMin || data > LatencyMax) model_refuse(1);
         else if (model.run) model_refuse(0);
@@ -501,7 +511,12 @@ module tb_slowctrl;
           endcase
         end
       end
-      8'h0E, 8'h10, 8'h14, 8'h16: model.staging = data;
+      8'h53: begin
+        if (model.run) model_refuse(0);
+        else if (!model_shape_allowed({data[2:0], model.staging})) model_refuse(0, 1);
+        else model.shape = {data[2:0], model.staging};
+      end
+      8'h0E, 8'h10, 8'h14, 8'h16, 8'h52: model.staging = data;
       8'h15: begin
         model.param_addr = {data[4:0], model.staging};
         model_readback();
@@ -571,6 +586,7 @@ module tb_slowctrl;
     model.sticky[14] |= e.dec_golden_corrected;
     model.sticky[15] |= e.dec_golden_uncorrectable;
     model.sticky[16] |= e.dec_parity_hit;
+    model.sticky[17] |= e.shape_refused;
   endfunction
 
   task automatic pulse_events(input bz_events_t e, input int unsigned n);
@@ -782,7 +798,7 @@ module tb_slowctrl;
 
   task automatic check_all_registers();
     reg_read(8'h00, 22);
-    reg_read(8'h18, 8'h52 - 8'h18);
+    reg_read(8'h18, 8'h54 - 8'h18);
   endtask
 
   // every writable register with random legal values, then read back
@@ -955,6 +971,7 @@ module tb_slowctrl;
     reg_read(8'h16, 4);
     check(readback_requests == 2, "PARAM_DATA reads did not start readbacks");
     check(cfg == CfgReset, "cfg_o reset values");
+    check(cfg.shape == ShapeReset, "SHAPE reset value");
 
     // every register at every rate
     foreach (Rates[k]) begin
@@ -1042,6 +1059,69 @@ module tb_slowctrl;
     reg_read(8'h50, 2);
     dec_store_bad_addr = 12'(DecParamWords - 1);
     reg_read(8'h4E, 6);
+
+    // SHAPE: legal shapes are taken and read back, stride 1 with three to eight filters is
+    // refused in every state, and any write in the run state is refused as a setting
+    $display("test: layer shape");
+    begin
+      logic [10:0] legal[6];
+      logic [7:0] high_byte;
+      int unsigned refused_before;
+      legal = '{11'h7FF, 11'h000, 11'h001, 11'h00F, 11'h2A9, 11'h5FB};
+      foreach (legal[i]) begin
+        refused_before = counters[CntRefusedWrites];
+        high_byte = {5'b10101, legal[i][10:8]};
+        reg_write(8'h52, {legal[i][7:0], high_byte});
+        check(cfg.shape == legal[i], $sformatf("SHAPE %03h not taken, holds %03h", legal[i],
+                                               cfg.shape));
+        check(counters[CntRefusedWrites] == refused_before, "legal SHAPE counted as refused");
+        reg_read(8'h52, 2);
+      end
+      reg_write(8'h52, {8'h5A});
+      check(cfg.shape == legal[5], "SHAPE changed by its low byte");
+      reg_write(8'h53, {8'h03});
+      check(cfg.shape == 11'h35A, "SHAPE not committed with its high byte");
+      reg_write(8'h07, {8'h03});
+      for (int filters = 3; filters <= 8; filters++) begin
+        logic [10:0] value;
+        value = {3'($urandom), 4'($urandom), 1'b0, 3'(filters - 1)};
+        refused_before = counters[CntRefusedWrites];
+        high_byte = {5'b00000, value[10:8]};
+        reg_write(8'h52, {value[7:0], high_byte});
+        check(cfg.shape == 11'h35A, $sformatf("stride 1 with %0d filters taken", filters));
+        check(counters[CntRefusedWrites] == refused_before + 1, $sformatf(
+              "stride 1 with %0d filters: REFUSED_WRITES %0d, expected %0d", filters,
+              counters[CntRefusedWrites], refused_before + 1));
+        check(sticky[StickyRefused] && sticky[StickyShapeRefused], $sformatf(
+              "stride 1 with %0d filters: REFUSED %0b, SHAPE_REFUSED %0b", filters,
+              sticky[StickyRefused], sticky[StickyShapeRefused]));
+        reg_read(8'h04, 4);
+        reg_write(8'h07, {8'h02});
+        check(!sticky[StickyShapeRefused], "SHAPE_REFUSED not cleared through STICKY2");
+        reg_read(8'h52, 2);
+      end
+
+      // the run state refuses every SHAPE write and flags REFUSED alone
+      reg_write(8'h04, {8'hFF, 8'hFF, 8'h00, 8'h03});
+      reg_write(8'h02, {8'h01});
+      wait_cycles(4);
+      check(cfg.run, "run state not entered for the SHAPE writes");
+      refused_before = counters[CntRefusedWrites];
+      reg_write(8'h52, {8'hFF, 8'h07});
+      reg_write(8'h52, {8'h24, 8'h01});
+      reg_write(8'h53, {8'h02});
+      check(cfg.shape == 11'h35A, "SHAPE written in the run state");
+      check(counters[CntRefusedWrites] == refused_before + 3, $sformatf(
+            "SHAPE in the run state: REFUSED_WRITES %0d, expected %0d",
+            counters[CntRefusedWrites], refused_before + 3));
+      check(sticky[StickyRefused] && !sticky[StickyShapeRefused],
+            "SHAPE in the run state: REFUSED alone expected");
+      reg_read(8'h04, 4);
+      reg_read(8'h50, 4);
+      reg_write(8'h02, {8'h00});
+      reg_write(8'h52, {8'hFF, 8'h07});
+      check(cfg.shape == ShapeReset, "SHAPE not written back to its reset value");
+    end
 
     // wide registers through the snapshot
     $display("test: snapshot");
