@@ -8,95 +8,123 @@ module bz_dec_act_delay
     /* verilator lint_on SYNCASYNCNET */
     input  bz_dec_act_t                                                  act_i,
     output logic        [DecRowsPerStep-1:0][GridSize-1:0][ActWidth-1:0] rows_o,
-    output logic        [DecRowsPerStep-1:0]                             error_o
+    output logic        [DecRowsPerStep-1:0]                             error_o,
+    output logic                                                         tmr_mismatch_o
 );
 
-  // Word q arrives in cycle 2+q and its rows are taken by the error stage in cycles 21+q
-  // (row 2q) and 22+q (row 2q+1), so a word shifts through 19 full stages and its odd row
-  // through one half stage more. This takes 2,613 flops against 2,649 for five slot entries
-  // used in turn.
-  localparam int unsigned WordStages = 19;
+  // Word q arrives in cycle 2+q, its rows 2q and 2q+1 leave in cycle 21+q and row 2q+1
+  // once more in cycle 22+q. The rows are read one cycle earlier into the output
+  // registers, from the entries written 18 and 19 cycles before. The entry pointer steps
+  // in every cycle, so these are the second and the first entry after the one being
+  // written, and an entry is overwritten only after its last read.
+  localparam int unsigned WordAge = 19;
+  localparam int unsigned OldRowAge = WordAge + 1;
+  localparam int unsigned Entries = OldRowAge;
+  localparam int unsigned EntryWidth = $clog2(Entries);
   localparam int unsigned RowsPerWord = LanesPerWord / GridSize;
-  localparam int unsigned RowOld = 0;
-  localparam int unsigned RowEven = 1;
-  localparam int unsigned RowOdd = 2;
+  localparam int unsigned RowWidth = GridSize * ActWidth;
+  localparam int unsigned EntryGroupWidth = 32;
+  localparam int unsigned OutGroupWidth = 22;
+  localparam int unsigned RowEven = 0;
+  localparam int unsigned RowOdd = 1;
+  localparam int unsigned StepRowOld = 0;
+  localparam int unsigned StepRowEven = 1;
+  localparam int unsigned StepRowOdd = 2;
 
-  // The parity of a stage is formed again from its input, so an upset seen in one stage
-  // would pass the next one clean. Each word therefore carries a flag that collects the
-  // parity verdict of every stage it has passed.
+  typedef logic [EntryWidth-1:0] entry_t;
+  typedef logic [GridSize-1:0][ActWidth-1:0] row_t;
+
+  // a row and the parity verdict of the entry it was read from
   typedef struct packed {
     logic flagged;
-    logic [RowsPerWord-1:0][GridSize-1:0][ActWidth-1:0] rows;
-  } word_stage_t;
+    row_t row;
+  } out_row_t;
 
-  typedef struct packed {
-    logic flagged;
-    logic [GridSize-1:0][ActWidth-1:0] row;
-  } half_stage_t;
+  entry_t write_entry;
+  entry_t next_entry;
+  logic [Entries-1:0] write_select;
+  logic [Entries-1:0] word_select;
+  logic [Entries-1:0] old_select;
+  row_t [Entries-1:0][RowsPerWord-1:0] stored;
+  logic [Entries-1:0][RowsPerWord-1:0] stored_error;
 
-  // Parity groups of equal size. A flag alone in a group of one bit would have a parity flop
-  // equal to itself, which synthesis merges away.
-  localparam int unsigned WordGroups = ($bits(word_stage_t) + 31) / 32;
-  localparam int unsigned WordGroupWidth = ($bits(word_stage_t) + WordGroups - 1) / WordGroups;
-  localparam int unsigned HalfGroups = ($bits(half_stage_t) + 31) / 32;
-  localparam int unsigned HalfGroupWidth = ($bits(half_stage_t) + HalfGroups - 1) / HalfGroups;
+  // entry pointer
+  assign next_entry = (write_entry == EntryWidth'(Entries - 1)) ? '0 : write_entry + 1'b1;
 
-  word_stage_t [WordStages:0] stage;
-  logic [WordStages:1] stage_error;
-  half_stage_t half_d;
-  half_stage_t half_q;
-  logic half_error;
-
-  assign stage[0] = '{flagged: 1'b0, rows: act_i.act};
-
-  for (genvar k = 1; k <= WordStages; k++) begin : g_stage
-    word_stage_t stage_d;
-
-    if (k == 1) begin : g_first
-      assign stage_d = stage[0];
-    end else begin : g_next
-      assign stage_d = '{flagged: stage[k-1].flagged || stage_error[k-1], rows: stage[k-1].rows};
-    end
-
-    bz_par_reg #(
-        .Width     ($bits(word_stage_t)),
-        .GroupWidth(WordGroupWidth)
-    ) u_stage (
-        .clk_i  (clk_i),
-        .en_i   (1'b1),
-        .d_i    (stage_d),
-        .q_o    (stage[k]),
-        .error_o(stage_error[k])
-    );
-  end
-
-  // odd row of the word before, one cycle more
-  assign half_d = '{
-          flagged: stage[WordStages].flagged || stage_error[WordStages],
-          row: stage[WordStages].rows[1]
-      };
-
-  bz_par_reg #(
-      .Width     ($bits(half_stage_t)),
-      .GroupWidth(HalfGroupWidth)
-  ) u_half (
-      .clk_i  (clk_i),
-      .en_i   (1'b1),
-      .d_i    (half_d),
-      .q_o    (half_q),
-      .error_o(half_error)
+  bz_tmr_reg #(
+      .T         (entry_t),
+      .ResetValue('0)
+  ) u_write_entry (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (next_entry),
+      .q_o       (write_entry),
+      .mismatch_o(tmr_mismatch_o)
   );
 
-  // rows 2i-1, 2i and 2i+1 in the cycle of grid step i
-  assign rows_o[RowOld]   = half_q.row;
-  assign rows_o[RowEven]  = stage[WordStages].rows[0];
-  assign rows_o[RowOdd]   = stage[WordStages].rows[1];
-  assign error_o[RowOld]  = half_q.flagged || half_error;
-  assign error_o[RowEven] = stage[WordStages].flagged || stage_error[WordStages];
-  assign error_o[RowOdd]  = error_o[RowEven];
+  for (genvar k = 0; k < Entries; k++) begin : g_select
+    assign write_select[k] = write_entry == EntryWidth'(k);
+    assign word_select[k]  = write_select[(k+Entries-2)%Entries];
+    assign old_select[k]   = write_select[(k+Entries-1)%Entries];
+  end
+
+  // entries
+  for (genvar k = 0; k < Entries; k++) begin : g_entry
+    for (genvar r = 0; r < RowsPerWord; r++) begin : g_row
+      bz_par_reg #(
+          .Width     (RowWidth),
+          .GroupWidth(EntryGroupWidth)
+      ) u_row (
+          .clk_i  (clk_i),
+          .en_i   (act_i.valid && write_select[k]),
+          .d_i    (act_i.act[r*GridSize+:GridSize]),
+          .q_o    (stored[k][r]),
+          .error_o(stored_error[k][r])
+      );
+    end
+  end
+
+  // reads, one-hot, with the parity of the entry checked at the read
+  out_row_t [DecRowsPerStep-1:0] out_d;
+  out_row_t [DecRowsPerStep-1:0] out_q;
+  logic [DecRowsPerStep-1:0] out_error;
+
+  always_comb begin
+    out_d = '0;
+    for (int k = 0; k < Entries; k++) begin
+      if (word_select[k]) begin
+        out_d[StepRowEven].row = out_d[StepRowEven].row | stored[k][RowEven];
+        out_d[StepRowOdd].row = out_d[StepRowOdd].row | stored[k][RowOdd];
+        out_d[StepRowEven].flagged = out_d[StepRowEven].flagged | stored_error[k][RowEven];
+        out_d[StepRowOdd].flagged = out_d[StepRowOdd].flagged | stored_error[k][RowOdd];
+      end
+      if (old_select[k]) begin
+        out_d[StepRowOld].row = out_d[StepRowOld].row | stored[k][RowOdd];
+        out_d[StepRowOld].flagged = out_d[StepRowOld].flagged | stored_error[k][RowOdd];
+      end
+    end
+  end
+
+  // output registers, so that the error stage reads its rows from flops
+  for (genvar r = 0; r < DecRowsPerStep; r++) begin : g_out
+    bz_par_reg #(
+        .Width     ($bits(out_row_t)),
+        .GroupWidth(OutGroupWidth)
+    ) u_out_reg (
+        .clk_i  (clk_i),
+        .en_i   (1'b1),
+        .d_i    (out_d[r]),
+        .q_o    (out_q[r]),
+        .error_o(out_error[r])
+    );
+
+    assign rows_o[r]  = out_q[r].row;
+    assign error_o[r] = out_q[r].flagged || out_error[r];
+  end
 
 `ifndef SYNTHESIS
-  // the stages carry the words of a slot in quarter order, one per cycle
+  /* verilator lint_off TICKCOUNT */
   a_quarter_order :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
       act_i.valid && act_i.quarter != '1 |=>
@@ -104,16 +132,32 @@ module bz_dec_act_delay
       act_i.quarter
   ) + 1'b1);
 
-  // a parity error in one stage reaches the flag of the next
-  for (genvar k = 1; k < WordStages; k++) begin : g_flag_check
-    a_flag_carried :
-    assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-        stage_error[k] |=> stage[k+1].flagged);
-  end
-
-  a_half_flag_carried :
+  a_entry_legal :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-      stage_error[WordStages] |=> half_q.flagged);
+      write_entry < EntryWidth'(Entries));
+
+  a_entry_steps :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) 1'b1 |=> write_entry == $past(
+      next_entry
+  ));
+
+  // the rows read are those written for the step, unless their parity fails
+  a_word_read :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      act_i.valid |-> ##WordAge
+      error_o[StepRowEven] || error_o[StepRowOdd] ||
+      {rows_o[StepRowOdd], rows_o[StepRowEven]} == $past(
+      act_i.act, WordAge
+  ));
+
+  a_old_row_read :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      act_i.valid |-> ##OldRowAge
+      error_o[StepRowOld] ||
+      rows_o[StepRowOld] == $past(
+      act_i.act[LanesPerWord-1:GridSize], OldRowAge
+  ));
+  /* verilator lint_on TICKCOUNT */
 `endif
 
 endmodule
