@@ -10,12 +10,17 @@ module bz_dec_dense_group
     /* verilator lint_on SYNCASYNCNET */
     input  bz_dec_latents_t                                               latents_i,
     input  logic            [         ShiftWidth-1:0]                     shift_i,
+    // the convolution fields of the shape are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bz_shape_t                                                     shape_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  bz_param_wr_t                                                  param_wr_i,
     output bz_param_hit_t                                                 param_hit_o,
     output logic            [        ConvOutSize-1:0][DecHiddenWidth-1:0] hidden_o,
     output logic            [$clog2(ConvOutSize)-1:0]                     hidden_row_o,
     output logic                                                          hidden_valid_o,
     output logic                                                          hidden_suspect_o,
+    output logic                                                          used_o,
     output bz_events_t                                                    events_o
 );
 
@@ -41,6 +46,16 @@ module bz_dec_dense_group
     logic valid;
     logic [RowWidth-1:0] row;
   } in_ctl_t;
+
+  typedef struct packed {
+    logic [LatentCountWidth-1:0] latents;
+    logic [FilterCountWidth-1:0] dec_filters;
+  } shape_t;
+
+  localparam shape_t ShapeCopyReset = '{
+      latents: ShapeReset.latents,
+      dec_filters: ShapeReset.dec_filters
+  };
 
   typedef struct packed {
     logic valid;
@@ -76,6 +91,33 @@ module bz_dec_dense_group
       .rst_ni(rst_ni),
       .rst_no(rst_voted_n)
   );
+
+  // local copy of the shape, one cycle behind the register file
+  shape_t shape_d;
+  shape_t shape_q;
+  logic shape_mismatch;
+  logic [NumLatents-1:0] latent_used;
+  logic [NumFilters-1:0] filter_used;
+
+  assign shape_d = '{latents: shape_i.latents, dec_filters: shape_i.dec_filters};
+
+  bz_tmr_reg #(
+      .T(shape_t),
+      .ResetValue(ShapeCopyReset)
+  ) u_shape (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (shape_d),
+      .q_o       (shape_q),
+      .mismatch_o(shape_mismatch)
+  );
+
+  // Weights of latents past the shape multiply a latent of 0 and are not checked. The
+  // group's outputs are forced to 0 outside it when the group is not in use.
+  assign latent_used = NumLatents'((32'd2 << shape_q.latents) - 32'd1);
+  assign filter_used = NumFilters'((32'd2 << shape_q.dec_filters) - 32'd1);
+  assign used_o = filter_used[Filter];
 
   // working parameters of this filter
   logic [WeightCount-1:0][WeightWidth-1:0] weight_words;
@@ -199,7 +241,7 @@ module bz_dec_dense_group
       end
 
       assign row_weights[j*NumLatents+k] = weight;
-      assign row_errors[j*NumLatents+k]  = error;
+      assign row_errors[j*NumLatents+k]  = error && latent_used[k];
     end
   end
 
@@ -479,7 +521,7 @@ module bz_dec_dense_group
     events_o.parity_hit = parity_event_q;
     events_o.tmr_mismatch = parity_event_mismatch || in_ctl_mismatch || product_ctl_mismatch ||
         partial_ctl_mismatch || sum_ctl_mismatch || out_ctl_mismatch || shift_mismatch ||
-        hit_mismatch || weight_bank_mismatch || bias_bank_mismatch;
+        hit_mismatch || weight_bank_mismatch || bias_bank_mismatch || shape_mismatch;
   end
 
 `ifndef SYNTHESIS
@@ -514,6 +556,11 @@ module bz_dec_dense_group
       param_hit_o.valid |->
       param_hit_o.addr - ParamAddrWidth'(WeightBase) < ParamAddrWidth'(WeightCount) ||
       param_hit_o.addr - ParamAddrWidth'(BiasBase) < ParamAddrWidth'(BiasCount));
+
+  // a weight is reported only for a latent in use
+  a_weight_hit_latent :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      weight_hit.valid |-> latent_used[weight_hit.addr[LatentCountWidth-1:0]]);
 `endif
 
 endmodule

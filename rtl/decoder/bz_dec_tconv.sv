@@ -1,16 +1,17 @@
 module bz_dec_tconv
   import bz_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic           [           2:0] rst_ni,
-    input  bz_dec_hidden_t                  hidden_i,
-    input  logic                            hidden_suspect_i,
-    input  logic           [ShiftWidth-1:0] shift_i,
-    input  bz_param_wr_t                    param_wr_i,
-    output bz_param_hit_t                   param_hit_o,
-    output bz_dec_grid_t                    grid_o,
-    output logic                            grid_suspect_o,
-    output bz_events_t                      events_o
+    input  logic                                  clk_i,
+    input  logic           [                 2:0] rst_ni,
+    input  bz_dec_hidden_t                        hidden_i,
+    input  logic                                  hidden_suspect_i,
+    input  logic           [      ShiftWidth-1:0] shift_i,
+    input  logic           [FilterCountWidth-1:0] dec_filters_i,
+    input  bz_param_wr_t                          param_wr_i,
+    output bz_param_hit_t                         param_hit_o,
+    output bz_dec_grid_t                          grid_o,
+    output logic                                  grid_suspect_o,
+    output bz_events_t                            events_o
 );
 
   localparam int unsigned Taps = KernelSize * KernelSize;
@@ -93,6 +94,7 @@ module bz_dec_tconv
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .values_i        (hidden_i.values[f*ConvOutSize+:ConvOutSize]),
+        .dec_filters_i   (dec_filters_i),
         .param_wr_i      (param_wr_i),
         .sums_o          (filter_sums[f]),
         .weight_error_o  (weight_error[f*Taps+:Taps]),
@@ -349,6 +351,20 @@ module bz_dec_tconv
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
                    hidden_i.valid && hidden_suspect_i && hidden_i.row != LastStep
                    |-> ##4 grid_suspect_o);
+
+  // a weight report names a filter in use, and filters past the shape arrive as 0
+  a_weight_hit_used :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   weight_hit && $stable(dec_filters_i)
+                   |-> 32'(param_hit_d.addr - ParamAddrWidth'(DecConvWeightBase)) / Taps
+                       <= 32'(dec_filters_i));
+
+  for (genvar f = 1; f < NumFilters; f++) begin : g_unused_check
+    a_unused_values_zero :
+    assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                     hidden_i.valid && !g_filter[f].u_filter.used
+                     |-> hidden_i.values[f*ConvOutSize+:ConvOutSize] == '0);
+  end
   // verilog_format: on
 `endif
 

@@ -6,6 +6,7 @@ module bz_dec_tconv_filter
     input logic clk_i,
     input logic [2:0] rst_ni,
     input logic [ConvOutSize-1:0][DecHiddenWidth-1:0] values_i,
+    input logic [FilterCountWidth-1:0] dec_filters_i,
     input bz_param_wr_t param_wr_i,
     output logic [KernelSize-1:0][GridSize-1:0][DecConvAccWidth-1:0] sums_o,
     output logic [KernelSize*KernelSize-1:0] weight_error_o,
@@ -17,8 +18,33 @@ module bz_dec_tconv_filter
   localparam int unsigned ProductWidth = DecHiddenWidth + WeightWidth;
 
   logic [Taps-1:0][WeightWidth-1:0] weights;
+  logic [Taps-1:0] weight_error;
+  logic bank_mismatch;
   logic [ConvOutSize-1:0][Taps-1:0][ProductWidth-1:0] products_d;
   logic [ConvOutSize-1:0][Taps-1:0][ProductWidth-1:0] products_q;
+  logic [ConvOutSize-1:0] products_error;
+  logic [KernelSize-1:0][GridSize-1:0][DecConvAccWidth-1:0] sums;
+
+  // local copy of the decoder filter count, one cycle behind the register file
+  logic [FilterCountWidth-1:0] dec_filters_q;
+  logic shape_mismatch;
+  logic [NumFilters-1:0] filter_used;
+  logic used;
+
+  bz_tmr_reg #(
+      .T         (logic [FilterCountWidth-1:0]),
+      .ResetValue(ShapeReset.dec_filters)
+  ) u_shape (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (dec_filters_i),
+      .q_o       (dec_filters_q),
+      .mismatch_o(shape_mismatch)
+  );
+
+  assign filter_used = NumFilters'((32'd2 << dec_filters_q) - 32'd1);
+  assign used = filter_used[Filter];
 
   // working weights, TW[u][v] at word 3u + v
   bz_param_bank #(
@@ -31,8 +57,8 @@ module bz_dec_tconv_filter
       .rst_ni    (rst_ni),
       .param_wr_i(param_wr_i),
       .words_o   (weights),
-      .error_o   (weight_error_o),
-      .mismatch_o(tmr_mismatch_o)
+      .error_o   (weight_error),
+      .mismatch_o(bank_mismatch)
   );
 
   // products
@@ -59,25 +85,32 @@ module bz_dec_tconv_filter
         .en_i   (1'b1),
         .d_i    (products_d[j]),
         .q_o    (products_q[j]),
-        .error_o(products_error_o[j])
+        .error_o(products_error[j])
     );
   end
 
   // partial sums per tap row u and grid column
   always_comb begin
-    sums_o = '0;
+    sums = '0;
     for (int u = 0; u < KernelSize; u++) begin
       for (int c = 0; c < GridSize; c++) begin
         for (int j = 0; j < ConvOutSize; j++) begin
           for (int v = 0; v < KernelSize; v++) begin
             if (2 * j + v == c + 1) begin
-              sums_o[u][c] += DecConvAccWidth'($signed(products_q[j][u*KernelSize+v]));
+              sums[u][c] += DecConvAccWidth'($signed(products_q[j][u*KernelSize+v]));
             end
           end
         end
       end
     end
   end
+
+  // A filter past the shape adds 0 and reports nothing, whatever its weights and product
+  // registers hold.
+  assign sums_o = used ? sums : '0;
+  assign weight_error_o = used ? weight_error : '0;
+  assign products_error_o = used ? products_error : '0;
+  assign tmr_mismatch_o = bank_mismatch || shape_mismatch;
 
 `ifndef SYNTHESIS
   // verilog_format: off
@@ -89,7 +122,7 @@ module bz_dec_tconv_filter
     tap_total = '0;
     for (int u = 0; u < KernelSize; u++) begin
       for (int c = 0; c < GridSize; c++) begin
-        row_total[u] += 32'($signed(sums_o[u][c]));
+        row_total[u] += 32'($signed(sums[u][c]));
       end
       for (int j = 0; j < ConvOutSize; j++) begin
         for (int v = 0; v < KernelSize; v++) begin
@@ -102,6 +135,22 @@ module bz_dec_tconv_filter
   // every kept product of a tap row lands in exactly one column of that row
   a_products_placed :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) row_total == tap_total);
+
+  // a filter past the shape contributes 0 and no parity report
+  logic [NumFilters-1:0] in_use_before;
+
+  always_ff @(posedge clk_i) begin
+    in_use_before <= NumFilters'((32'd2 << dec_filters_i) - 32'd1);
+  end
+
+  a_unused_quiet :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   $past(rst_ni) == 3'b111 && !in_use_before[Filter]
+                   |-> sums_o == '0 && weight_error_o == '0 && products_error_o == '0);
+
+  a_used_by_shape :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   $past(rst_ni) == 3'b111 |-> used == in_use_before[Filter]);
   // verilog_format: on
 `endif
 

@@ -6,7 +6,7 @@ module bz_decoder
     /* verilator lint_off SYNCASYNCNET */
     input  logic            [2:0] rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // only the anomaly mode and the two decoder shifts are used here
+    // only the anomaly mode, the two decoder shifts and the shape are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  bz_cfg_t               cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -45,6 +45,7 @@ module bz_decoder
       .rst_ni          (rst_ni),
       .latents_i       (latents_i),
       .shift_i         (cfg_i.dec_dense_shift),
+      .shape_i         (cfg_i.shape),
       .param_wr_i      (param_wr_i),
       .param_hit_o     (dense_hit),
       .hidden_o        (hidden),
@@ -63,6 +64,7 @@ module bz_decoder
       .hidden_i        (hidden),
       .hidden_suspect_i(hidden_suspect),
       .shift_i         (cfg_i.dec_conv_shift),
+      .dec_filters_i   (cfg_i.shape.dec_filters),
       .param_wr_i      (param_wr_i),
       .param_hit_o     (tconv_hit),
       .grid_o          (grid),
@@ -73,13 +75,15 @@ module bz_decoder
   // activations of the slot, carried to the error stage
   logic [DecRowsPerStep-1:0][GridSize-1:0][ActWidth-1:0] act_rows;
   logic [DecRowsPerStep-1:0] act_error;
+  logic act_mismatch;
 
   bz_dec_act_delay u_act_delay (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .act_i  (act_i),
-      .rows_o (act_rows),
-      .error_o(act_error)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .act_i         (act_i),
+      .rows_o        (act_rows),
+      .error_o       (act_error),
+      .tmr_mismatch_o(act_mismatch)
   );
 
   // reconstruction error and comparison
@@ -145,7 +149,7 @@ module bz_decoder
     events_o.dec_parity_hit = enabled &&
         (dense_events.parity_hit || tconv_events.parity_hit || error_events.parity_hit);
     events_o.tmr_mismatch = dense_events.tmr_mismatch || tconv_events.tmr_mismatch ||
-        error_events.tmr_mismatch || hit_mismatch;
+        error_events.tmr_mismatch || act_mismatch || hit_mismatch;
   end
 
 `ifndef SYNTHESIS
@@ -185,6 +189,39 @@ module bz_decoder
   a_hit_range :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
       param_hit_o.valid |-> param_hit_o.addr < ParamAddrWidth'(DecParamWords));
+
+  // A report names a word that the shape reads. The shape must have been stable since the
+  // word's use, which lies at most four cycles before its report leaves.
+  localparam int unsigned ReportAge = 4;
+  localparam int unsigned DenseWeightEnd = DecWeightBase + DenseInputs * NumLatents;
+
+  function automatic logic shape_reads(input logic [FilterCountWidth-1:0] dec_filters,
+                                       input logic [LatentCountWidth-1:0] latents,
+                                       input logic [ParamAddrWidth-1:0] addr);
+    int unsigned a;
+    a = 32'(addr);
+    if (a < DenseWeightEnd) begin
+      return (a - DecWeightBase) / (NumLatents * 16) <= 32'(dec_filters) &&
+          (a - DecWeightBase) % NumLatents <= 32'(latents);
+    end
+    if (a < DecConvWeightBase) return (a - DecBiasBase) / 16 <= 32'(dec_filters);
+    if (a < DecConvBiasAddr) return (a - DecConvWeightBase) / 9 <= 32'(dec_filters);
+    return a < DecParamWords;
+  endfunction
+
+  bz_shape_t shape_before;
+  logic [ReportAge:0] shape_settled;
+
+  always_ff @(posedge clk_i) begin
+    shape_before  <= cfg_i.shape;
+    shape_settled <= (cfg_i.shape == shape_before) ? {shape_settled[ReportAge-1:0], 1'b1} : '0;
+  end
+
+  a_hit_read_by_shape :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      param_hit_o.valid && shape_settled[ReportAge] |-> shape_reads(
+      cfg_i.shape.dec_filters, cfg_i.shape.latents, param_hit_o.addr
+  ));
 
   a_quiet_while_disabled :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)

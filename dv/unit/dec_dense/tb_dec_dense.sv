@@ -74,6 +74,7 @@ module tb_dec_dense;
   // stimulus
   bz_dec_latents_t latents = '0;
   logic [ShiftWidth-1:0] shift = DecDenseShiftReset;
+  bz_shape_t shape = ShapeReset;
   bz_param_wr_t param_wr = '0;
 
   // dut
@@ -87,6 +88,7 @@ module tb_dec_dense;
       .rst_ni          (rst_n),
       .latents_i       (latents),
       .shift_i         (shift),
+      .shape_i         (shape),
       .param_wr_i      (param_wr),
       .param_hit_o     (param_hit),
       .hidden_o        (hidden),
@@ -108,11 +110,22 @@ module tb_dec_dense;
     return (value + (64'sd1 <<< (shift_by - 1))) >>> shift_by;
   endfunction
 
+  // filters D and latents K of the shape in use
+  function automatic int filters_in_use();
+    return int'(shape.dec_filters) + 1;
+  endfunction
+
+  function automatic int latents_in_use();
+    return int'(shape.latents) + 1;
+  endfunction
+
+  // h'[n] is 0 for n div 16 >= D, and the latents from K on are 0
   function automatic int hidden_model(input int n, input latents_t z, input int shift_by);
     longint sum;
     longint rounded;
+    if (n / 16 >= filters_in_use()) return 0;
     sum = bias[n];
-    for (int k = 0; k < NumLatents; k++) sum += longint'(weight[n][k]) * longint'(z[k]);
+    for (int k = 0; k < latents_in_use(); k++) sum += longint'(weight[n][k]) * longint'(z[k]);
     if (sum >= (64'sd1 <<< (DecDenseAccWidth - 1)) || sum < -(64'sd1 <<< (DecDenseAccWidth - 1)))
     begin
       $fatal(1, "model: sum %0d of output %0d does not fit %0d bits", sum, n, DecDenseAccWidth);
@@ -130,14 +143,14 @@ module tb_dec_dense;
     return DecBiasBase + n;
   endfunction
 
-  // a word used by row i of any group is bad
+  // a word that the shape reads in row i of a group is bad
   function automatic bit row_words_bad(input int row);
-    for (int f = 0; f < NumFilters; f++) begin
+    for (int f = 0; f < filters_in_use(); f++) begin
       for (int j = 0; j < Outputs; j++) begin
         int n;
         n = 16 * f + 4 * row + j;
         if (bad_word[bias_addr(n)]) return 1'b1;
-        for (int k = 0; k < NumLatents; k++) if (bad_word[weight_addr(n, k)]) return 1'b1;
+        for (int k = 0; k < latents_in_use(); k++) if (bad_word[weight_addr(n, k)]) return 1'b1;
       end
     end
     return 1'b0;
@@ -312,6 +325,8 @@ module tb_dec_dense;
       FlipHidden: flip_at(start + 5 + row, flip, group, index, bit_index);
       default: last_marked = -1;
     endcase
+    // an upset in a group past the shape changes nothing
+    if (group >= filters_in_use()) last_marked = -1;
     for (int i = first_marked; i <= last_marked; i++) begin
       row_queue[row_queue.size()-ConvOutSize+i].suspect = 1'b1;
       row_queue[row_queue.size()-ConvOutSize+i].check_values = 1'b0;
@@ -338,15 +353,17 @@ module tb_dec_dense;
     row_queue.delete();
   endtask
 
+  // the encoder sends 0 for the latents past the shape
   function automatic latents_t random_latents();
     latents_t z;
-    for (int k = 0; k < NumLatents; k++) z[k] = $urandom_range(63) - 32;
+    for (int k = 0; k < NumLatents; k++)
+    z[k] = (k < latents_in_use()) ? $urandom_range(63) - 32 : 0;
     return z;
   endfunction
 
   function automatic latents_t constant_latents(input int value);
     latents_t z;
-    for (int k = 0; k < NumLatents; k++) z[k] = value;
+    for (int k = 0; k < NumLatents; k++) z[k] = (k < latents_in_use()) ? value : 0;
     return z;
   endfunction
 
@@ -682,6 +699,97 @@ module tb_dec_dense;
     for (int s = 0; s < 8; s++) send_slot(random_latents());
     drain();
     expect_no_hits("after reset");
+
+    // Shapes: words that the shape does not read hold random values, half of them with bad
+    // parity, and change nothing. Upsets in the registers of unused groups change nothing.
+    // One read weight and one read bias with bad parity are reported and flag their rows.
+    begin
+      int shape_filters[3] = '{1, 4, 8};
+      int shape_latents[3] = '{1, 8, 16};
+      int unsigned shape_slots = 0;
+      int unsigned unused_flips = 0;
+      shift = ShiftWidth'(7);
+      foreach (shape_filters[a]) begin
+        foreach (shape_latents[b]) begin
+          int filters;
+          int latents_count;
+          filters = shape_filters[a];
+          latents_count = shape_latents[b];
+          drain();
+          shape.dec_filters = FilterCountWidth'(filters - 1);
+          shape.latents = LatentCountWidth'(latents_count - 1);
+          shape.conv_stride = 1'($urandom);
+          shape.conv_filters = FilterCountWidth'($urandom);
+          idle(2);
+          for (n = 0; n < DenseInputs; n++) begin
+            bit group_used;
+            group_used = n / 16 < filters;
+            for (k = 0; k < NumLatents; k++) begin
+              if (group_used && k < latents_count) set_weight(n, k, $urandom_range(255) - 128);
+              else set_weight(n, k, $urandom_range(255) - 128, 1'($urandom));
+            end
+            if (group_used) set_bias(n, $urandom_range(8191) - 4096);
+            else set_bias(n, $urandom_range(65535) - 32768, 1'($urandom));
+          end
+          events_before = parity_events;
+          for (int s = 0; s < 24; s++) begin
+            send_slot(random_latents());
+            if (s % 5 == 0) idle($urandom_range(2));
+          end
+          shape_slots += 24;
+          drain();
+          check(parity_events == events_before, $sformatf(
+                "D %0d K %0d: %0d parity events from unread words",
+                filters,
+                latents_count,
+                parity_events - events_before
+                ));
+          expect_no_hits($sformatf("D %0d K %0d, unread words", filters, latents_count));
+
+          // registers of groups past the shape
+          if (filters < NumFilters) begin
+            for (int trial = 0; trial < 10; trial++) begin
+              flip_e kinds[5];
+              kinds = '{FlipLatent, FlipProduct, FlipPartial, FlipSum, FlipHidden};
+              send_slot(random_latents(), kinds[trial%5], $urandom_range(ConvOutSize - 1),
+                        filters + $urandom_range(NumFilters - 1 - filters), 0, $urandom_range(4095
+                        ));
+              send_slot(random_latents());
+              unused_flips++;
+            end
+            drain();
+            check(parity_events == events_before, $sformatf(
+                  "D %0d: parity events from upsets of unused groups", filters));
+            expect_no_hits("upsets of unused groups");
+          end
+
+          // a weight and a bias that the shape reads
+          f = $urandom_range(filters - 1);
+          k = $urandom_range(latents_count - 1);
+          n = 16 * f + $urandom_range(15);
+          set_weight(n, k, $urandom_range(255) - 128, 1'b1);
+          send_slot(random_latents());
+          send_slot(random_latents());
+          drain();
+          check(parity_events > events_before, "no parity event for a read weight");
+          expect_hits(weight_addr(n, k), $sformatf(
+                      "D %0d K %0d, read weight", filters, latents_count));
+          hits_seen.delete();
+          set_weight(n, k, $urandom_range(255) - 128);
+          n = 16 * $urandom_range(filters - 1) + $urandom_range(15);
+          events_before = parity_events;
+          set_bias(n, $urandom_range(8191) - 4096, 1'b1);
+          send_slot(random_latents());
+          drain();
+          check(parity_events > events_before, "no parity event for a read bias");
+          expect_hits(bias_addr(n), $sformatf("D %0d K %0d, read bias", filters, latents_count));
+          hits_seen.delete();
+          set_bias(n, $urandom_range(8191) - 4096);
+        end
+      end
+      $display("shapes: %0d slots, %0d upsets of unused groups", shape_slots, unused_flips);
+      check(shape_slots == 216 && unused_flips == 60, "shape cases not all run");
+    end
 
     // the cases the sections above aim at did occur
     $display("values at 0, at 255 and inside: %0d, %0d, %0d", values_zero, values_full,

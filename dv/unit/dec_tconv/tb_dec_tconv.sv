@@ -29,6 +29,7 @@ module tb_dec_tconv;
   bz_dec_hidden_t hidden;
   logic hidden_suspect;
   logic [ShiftWidth-1:0] shift;
+  logic [FilterCountWidth-1:0] dec_filters;
   bz_param_wr_t param_wr;
   bz_param_hit_t param_hit;
   bz_dec_grid_t grid;
@@ -43,6 +44,7 @@ module tb_dec_tconv;
       .hidden_i        (hidden),
       .hidden_suspect_i(hidden_suspect),
       .shift_i         (shift),
+      .dec_filters_i   (dec_filters),
       .param_wr_i      (param_wr),
       .param_hit_o     (param_hit),
       .grid_o          (grid),
@@ -61,6 +63,7 @@ module tb_dec_tconv;
   int unsigned reported[NumWords];
   longint last_param_change = -100;
   longint last_shift_change = -100;
+  int unsigned drive_filters = NumFilters;
   bz_param_wr_t write_queue[$];
   bz_param_wr_t write_taking;
 
@@ -74,6 +77,7 @@ module tb_dec_tconv;
 
   // full-scale shifts: none, at the clamp, just below it, and past the sum
   int unsigned full_scale_shifts[5] = '{0, 12, 13, 20, 21};
+  int unsigned shape_filters[3] = '{1, 4, 8};
 
   // history per cycle
   row_t h_values[History];
@@ -110,6 +114,9 @@ module tb_dec_tconv;
   int unsigned n_tmr_upset = 0;
   int unsigned n_gap = 0;
   int unsigned n_back_to_back = 0;
+  int unsigned n_shape_pixels = 0;
+  int unsigned n_unused_upsets = 0;
+  int unsigned n_shape_reports = 0;
 
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: test hung at cycle %0d", cycle);
@@ -140,6 +147,19 @@ module tb_dec_tconv;
     return |words[NumWeights-1:0];
   endfunction
 
+  // words that the shape reads: TW of filters f < D and TB
+  function automatic word_set_t read_words();
+    word_set_t words;
+    words = '0;
+    for (int w = 0; w < NumWeights; w++) words[w] = w / Taps < drive_filters;
+    words[BiasIndex] = 1'b1;
+    return words;
+  endfunction
+
+  function automatic word_set_t bad_read();
+    return bad & read_words();
+  endfunction
+
   // the spec's sum for grid row r and column c of the slot whose row 0 came in cycle first
   function automatic longint tconv_sum(input longint first, input int r, input int c);
     longint y;
@@ -152,7 +172,7 @@ module tb_dec_tconv;
         for (int j = 0; j < ConvOutSize; j++) begin
           for (int v = 0; v < KernelSize; v++) begin
             if (2 * j - 1 + v != c) continue;
-            for (int f = 0; f < NumFilters; f++) begin
+            for (int f = 0; f < drive_filters; f++) begin
               y += longint'(weight[f*Taps+u*KernelSize+v]) * longint'(values[f*ConvOutSize+j]);
             end
           end
@@ -187,7 +207,7 @@ module tb_dec_tconv;
   endfunction
 
   function automatic bit bad_stable_since(input longint first);
-    for (longint t = first; t <= cycle; t++) if (h_bad[hi(t)] != bad) return 1'b0;
+    for (longint t = first; t <= cycle; t++) if (h_bad[hi(t)] != bad_read()) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -211,6 +231,7 @@ module tb_dec_tconv;
               ));
         if (complete) begin
           n_value++;
+          if (drive_filters < NumFilters) n_shape_pixels++;
           n_grid_row[r]++;
           n_shift[shift]++;
         end else begin
@@ -247,10 +268,11 @@ module tb_dec_tconv;
       bit middle_weight;
       middle_weight = 1'b0;
       for (int f = 0; f < NumFilters; f++) begin
-        for (int v = 0; v < KernelSize; v++) middle_weight |= bad[f*Taps+KernelSize+v];
+        for (int v = 0; v < KernelSize; v++) middle_weight |= bad_read() [f*Taps+KernelSize+v];
       end
       // a bad weight of tap row 0 or 2 feeds no completed row of step 0
-      required = own || previous || bad[BiasIndex] || middle_weight || (i > 0 && any_weight(bad));
+      required = own || previous || bad[BiasIndex] || middle_weight ||
+          (i > 0 && any_weight(bad_read()));
       if (required) begin
         check(grid_suspect, $sformatf("step %0d not flagged with a bad word", i));
         n_suspect_parity++;
@@ -349,6 +371,8 @@ module tb_dec_tconv;
     param_wr = write_taking;
     if (shift != drive_shift) last_shift_change = cycle;
     shift = drive_shift;
+    if (dec_filters != FilterCountWidth'(drive_filters - 1)) last_shift_change = cycle;
+    dec_filters = FilterCountWidth'(drive_filters - 1);
 
     if (slot_row >= 0 && slot_row < Steps - 1) begin
       slot_row++;
@@ -362,7 +386,10 @@ module tb_dec_tconv;
     end
     hidden.valid = slot_row >= 0;
     hidden.row   = (slot_row >= 0) ? PhaseWidth'(slot_row) : PhaseWidth'($urandom);
-    for (int n = 0; n < DecRowOutputs; n++) hidden.values[n] = draw_value();
+    // the dense layer gives 0 for the filters past the shape
+    for (int n = 0; n < DecRowOutputs; n++) begin
+      hidden.values[n] = (n / ConvOutSize < drive_filters) ? draw_value() : '0;
+    end
     if (slot_row >= 0) begin
       hidden_suspect = suspect_rate > 0 && $urandom_range(suspect_rate - 1) == 0;
     end else begin
@@ -375,7 +402,7 @@ module tb_dec_tconv;
     h_row[k] = slot_row;
     h_first[k] = slot_first;
     h_suspect[k] = hidden.valid && hidden_suspect;
-    h_bad[k] = bad;
+    h_bad[k] = bad_read();
   endtask
 
   always @(posedge clk) begin
@@ -421,6 +448,13 @@ module tb_dec_tconv;
     run(3, 0);
   endtask
 
+  task automatic set_filters(input int unsigned count);
+    while (slot_row >= 0) run(1, 0);
+    run(4, 0);
+    drive_filters = count;
+    run(3, 0);
+  endtask
+
   // words of the other decoder banks, which must leave these alone
   task automatic queue_foreign(input int unsigned count);
     repeat (count) begin
@@ -454,11 +488,14 @@ module tb_dec_tconv;
 
   // one parity-protected register of the datapath flipped after an edge, with the steps
   // it must flag, the steps it may flag and the parity event it raises
-  task automatic upset_register(input int unsigned kind);
+  task automatic upset_register(input int unsigned kind, input bit high_bit = 1'b0);
     longint now;
     longint p;
     int unsigned b;
     int i;
+    int unsigned upset_filter;
+    int unsigned upset_choice;
+    upset_choice = $urandom_range(3);
     @(posedge clk);
     #2;
     now = cycle;
@@ -469,10 +506,16 @@ module tb_dec_tconv;
         int unsigned u;
         tap = $urandom_range(Taps - 1);
         b   = tap * (ActWidth + WeightWidth) + $urandom_range(ActWidth + WeightWidth - 1);
-        u   = tap / KernelSize;
-        case ($urandom_range(
-            3
-        ))
+        if (high_bit) b = tap * (ActWidth + WeightWidth) + $urandom_range(8, 14);
+        u = tap / KernelSize;
+        upset_filter = 7;
+        case (upset_choice)
+          0: upset_filter = 0;
+          1: upset_filter = 3;
+          2: upset_filter = 5;
+          default: ;
+        endcase
+        case (upset_choice)
           0:
           dut.g_filter[0].u_filter.g_products[1].u_products_reg.data_q[b] =
               !dut.g_filter[0].u_filter.g_products[1].u_products_reg.data_q[b];
@@ -487,7 +530,8 @@ module tb_dec_tconv;
               !dut.g_filter[7].u_filter.g_products[1].u_products_reg.data_q[b];
         endcase
         p = now - 1;
-        if (h_valid[hi(p)]) begin
+        if (upset_filter >= drive_filters) n_unused_upsets++;
+        if (h_valid[hi(p)] && upset_filter < drive_filters) begin
           i = h_row[hi(p)];
           event_due[now] = 1'b1;
           value_skip[p+3] = 1'b1;
@@ -587,6 +631,14 @@ module tb_dec_tconv;
         dut.g_filter[2].u_filter.u_weight_bank.u_select.g_copy[1].value_q[0] =
             !dut.g_filter[2].u_filter.u_weight_bank.u_select.g_copy[1].value_q[0];
       end
+      8: begin
+        dut.g_filter[0].u_filter.u_shape.g_copy[2].value_q[b%FilterCountWidth] =
+            !dut.g_filter[0].u_filter.u_shape.g_copy[2].value_q[b%FilterCountWidth];
+      end
+      9: begin
+        dut.g_filter[6].u_filter.u_shape.g_copy[0].value_q[b%FilterCountWidth] =
+            !dut.g_filter[6].u_filter.u_shape.g_copy[0].value_q[b%FilterCountWidth];
+      end
       default: begin
         dut.u_bias_bank.u_select.g_copy[2].value_q[1] =
             !dut.u_bias_bank.u_select.g_copy[2].value_q[1];
@@ -612,6 +664,7 @@ module tb_dec_tconv;
     hidden = '0;
     hidden_suspect = 1'b0;
     shift = DecConvShiftReset;
+    dec_filters = FilterCountWidth'(NumFilters - 1);
     param_wr = '0;
     write_taking = '0;
 
@@ -705,15 +758,63 @@ module tb_dec_tconv;
     settle();
 
     // one copy of each triplicated register, values and suspect checked throughout
-    for (int n = 0; n < 36; n++) begin
+    for (int n = 0; n < 44; n++) begin
       fork
         run(6, 80, 4);
         begin
           repeat ($urandom_range(4)) @(posedge clk);
-          upset_tmr(n % 9);
+          upset_tmr(n % 11);
         end
       join
     end
+    settle();
+
+    // Shapes: the weights of filters past the shape hold random values, half of them with
+    // bad parity, and their product registers are upset. Neither changes a pixel or raises a
+    // flag or report. A bad weight that the shape reads is reported.
+    foreach (shape_filters[m]) begin
+      int unsigned count;
+      count = shape_filters[m];
+      set_filters(count);
+      // small words keep most pixels inside the range, where an upset would show
+      for (int w = 0; w < NumWeights; w++) begin
+        if (w / Taps < count) queue_write(DecConvWeightBase + w, int'($urandom_range(24)) - 12);
+        else queue_write(DecConvWeightBase + w, $urandom, 1'($urandom));
+      end
+      queue_write(DecConvBiasAddr, int'($urandom_range(600)) - 300);
+      settle();
+      set_shift(6 + m);
+      run(120, 100, 5);
+      run(120, 40, 5);
+      settle();
+      for (int n = 0; n < 48; n++) begin
+        fork
+          run(9, (n % 2 == 0) ? 100 : 60);
+          begin
+            repeat ($urandom_range(5)) @(posedge clk);
+            if (n % 3 == 2) upset_register(1 + $urandom_range(2));
+            else upset_register(0, 1'b1);
+          end
+        join
+      end
+      settle();
+      begin
+        int unsigned a;
+        a = Taps * $urandom_range(count - 1) + $urandom_range(Taps - 1);
+        reported[a] = 0;
+        queue_write(DecConvWeightBase + a, $urandom_range(255), 1'b0);
+        run(30, 60, 6);
+        check(reported[a] > 0, $sformatf(
+              "D %0d: read weight %0d never reported", count, DecConvWeightBase + a));
+        if (reported[a] > 0) n_shape_reports++;
+        queue_write(DecConvWeightBase + a, $urandom_range(255), 1'b1);
+        settle();
+      end
+    end
+    set_filters(NumFilters);
+    load_random(127, -32768, 32767);
+    settle();
+    run(40, 80, 4);
     settle();
 
     $display("checks %0d, pixels %0d, empty %0d, negative %0d, saturated %0d, rounded up %0d",
@@ -724,6 +825,8 @@ module tb_dec_tconv;
              n_suspect_own, n_suspect_next, n_suspect_parity, n_clean, n_upset_flag);
     $display("upsets products %0d, sums %0d, carry %0d, output %0d, tmr %0d", n_upset_kind[0],
              n_upset_kind[1], n_upset_kind[2], n_upset_kind[3], n_tmr_upset);
+    $display("shapes: pixels %0d, upsets of unused filters %0d, reports of read weights %0d",
+             n_shape_pixels, n_unused_upsets, n_shape_reports);
     check(n_value > 0 && n_empty > 0 && n_negative > 0 && n_saturated > 0 && n_rounded > 0,
           "value corners checked");
     check(n_full_positive > 0 && n_full_negative > 0, "full-scale sums checked");
@@ -734,7 +837,9 @@ module tb_dec_tconv;
     check(n_suspect_own > 0 && n_suspect_next > 0 && n_suspect_parity > 0 && n_clean > 0,
           "suspect cases checked");
     check(n_upset_flag > 40 && n_carry_origin_clean > 0, "register upsets flagged");
-    check(n_tmr_upset >= 36, "tmr upsets checked");
+    check(n_tmr_upset >= 44, "tmr upsets checked");
+    check(n_shape_pixels > 1000 && n_unused_upsets > 20 && n_shape_reports == 3,
+          "shape cases checked");
 
     if (errors > 0) $fatal(1, "%0d errors in %0d checks", errors, checks);
     $display("TEST PASSED (%0d checks)", checks);

@@ -18,13 +18,20 @@ module tb_decoder;
   // a broadcast write reaches the bank word two cycles later
   localparam int unsigned WriteVisible = 2;
 
+  // entries of the activation delay, and the cycles from a word's write to the reads of
+  // both rows and of the odd row alone into the output registers
+  localparam int unsigned ActEntries = 20;
+  localparam int unsigned ActWordRead = 18;
+  localparam int unsigned ActOldRowRead = 19;
+
   localparam longint ErrMax = 64 * 255 * 255;
   localparam int unsigned RthrMask = (1 << RthrWidth) - 1;
 
   typedef enum {
     UpsetNone,
-    UpsetActStage,
-    UpsetActHalf,
+    UpsetActWord,
+    UpsetActOldRow,
+    UpsetActOut,
     UpsetSquare,
     UpsetStepSum,
     UpsetAcc,
@@ -199,12 +206,46 @@ module tb_decoder;
     return longint'({words[DecRthrBase+2*t+1][7:0], words[DecRthrBase+2*t]});
   endfunction
 
+  // decoder filters D and latents K of the shape
+  function automatic int filters_in_use();
+    return int'(cfg.shape.dec_filters) + 1;
+  endfunction
+
+  function automatic int latents_in_use();
+    return int'(cfg.shape.latents) + 1;
+  endfunction
+
+  // whether the shape reads a decoder word
+  function automatic bit shape_reads(input int unsigned addr);
+    if (addr < DecBiasBase) begin
+      return (addr - DecWeightBase) / 256 < filters_in_use() &&
+          (addr - DecWeightBase) % NumLatents < latents_in_use();
+    end
+    if (addr < DecConvWeightBase) return (addr - DecBiasBase) / 16 < filters_in_use();
+    if (addr < DecConvBiasAddr) return (addr - DecConvWeightBase) / 9 < filters_in_use();
+    return 1'b1;
+  endfunction
+
+  function automatic int unsigned bad_read_words();
+    int unsigned count;
+    count = 0;
+    if (bad_words == 0) return 0;
+    foreach (bad[a]) if (bad[a] && shape_reads(a)) count++;
+    return count;
+  endfunction
+
+  // h'[n] is 0 for n div 16 >= D, the latents from K on are 0 and the transposed
+  // convolution sums over filters f < D
   function automatic void decode(ref slot_t s);
     longint sum;
     longint grid_sum[NumChannels];
     for (int n = 0; n < DenseInputs; n++) begin
+      if (n / 16 >= filters_in_use()) begin
+        s.hidden[n] = 0;
+        continue;
+      end
       sum = eb(n);
-      for (int k = 0; k < NumLatents; k++) sum += longint'(ew(n, k)) * longint'(s.z[k]);
+      for (int k = 0; k < latents_in_use(); k++) sum += longint'(ew(n, k)) * longint'(s.z[k]);
       if (sum >= (64'sd1 <<< (DecDenseAccWidth - 1)) ||
           sum < -(64'sd1 <<< (DecDenseAccWidth - 1))) begin
         $fatal(1, "model: dense sum %0d does not fit", sum);
@@ -212,7 +253,7 @@ module tb_decoder;
       s.hidden[n] = clamp_act(round_shift((sum < 0) ? 0 : sum, cfg.dec_dense_shift));
     end
     for (int p = 0; p < NumChannels; p++) grid_sum[p] = tb();
-    for (int f = 0; f < NumFilters; f++) begin
+    for (int f = 0; f < filters_in_use(); f++) begin
       for (int i = 0; i < ConvOutSize; i++) begin
         for (int j = 0; j < ConvOutSize; j++) begin
           for (int u = 0; u < KernelSize; u++) begin
@@ -305,18 +346,49 @@ module tb_decoder;
     endcase \
   end
 
+  `define FLIP_ACT(entry) entry: begin \
+    if (row == 0) `FLIP(u_decoder.u_act_delay.g_entry[entry].g_row[0].u_row.data_q) \
+    else `FLIP(u_decoder.u_act_delay.g_entry[entry].g_row[1].u_row.data_q) \
+  end
+
+  task automatic flip_act(input int unsigned entry, input int unsigned row);
+    case (entry)
+      `FLIP_ACT(0)
+      `FLIP_ACT(1)
+      `FLIP_ACT(2)
+      `FLIP_ACT(3)
+      `FLIP_ACT(4)
+      `FLIP_ACT(5)
+      `FLIP_ACT(6)
+      `FLIP_ACT(7)
+      `FLIP_ACT(8)
+      `FLIP_ACT(9)
+      `FLIP_ACT(10)
+      `FLIP_ACT(11)
+      `FLIP_ACT(12)
+      `FLIP_ACT(13)
+      `FLIP_ACT(14)
+      `FLIP_ACT(15)
+      `FLIP_ACT(16)
+      `FLIP_ACT(17)
+      `FLIP_ACT(18)
+      `FLIP_ACT(19)
+      default: $fatal(1, "no activation entry %0d", entry);
+    endcase
+  endtask
+
+  // The activation delay writes entry e in the cycle its pointer reads e, and the pointer
+  // steps by one in every cycle, so the word written `stage` cycles ago is found by
+  // counting back from the pointer. Either row of a word is still to be read up to stage
+  // 18, and only the odd row at stage 19. The output register of the even row is used in
+  // every step.
   task automatic upset(input upset_t target);
+    int unsigned written;
+    written = (int'(u_decoder.u_act_delay.write_entry) + ActEntries - target.stage) % ActEntries;
     case (target.kind)
-      UpsetActStage: begin
-        case (target.stage)
-          1: `FLIP(u_decoder.u_act_delay.g_stage[1].u_stage.data_q)
-          2: `FLIP(u_decoder.u_act_delay.g_stage[2].u_stage.data_q)
-          9: `FLIP(u_decoder.u_act_delay.g_stage[9].u_stage.data_q)
-          18: `FLIP(u_decoder.u_act_delay.g_stage[18].u_stage.data_q)
-          default: `FLIP(u_decoder.u_act_delay.g_stage[19].u_stage.data_q)
-        endcase
-      end
-      UpsetActHalf: `FLIP(u_decoder.u_act_delay.u_half.data_q)
+      UpsetActWord: flip_act(written, $urandom_range(1));
+      UpsetActOldRow: flip_act(written, 1);
+      UpsetActOut: `FLIP(u_decoder.u_act_delay.g_out[1].u_out_reg.data_q)
       UpsetSquare: `FLIP(u_decoder.u_error.u_square_reg.data_q)
       UpsetStepSum: `FLIP(u_decoder.u_error.u_step_sum_reg.data_q)
       UpsetAcc: `FLIP(u_decoder.u_error.u_acc_reg.data_q)
@@ -330,12 +402,12 @@ module tb_decoder;
       int unsigned copy;
       repeat ($urandom_range(3, 20)) @(negedge clk);
       copy = $urandom_range(2);
-      case ($urandom_range(
-          3
-      ))
+      // the registers in turn, so that a call of five or more upsets each of them
+      case (n % 5)
         0: `FLIP_COPY(u_decoder.u_hit, copy)
         1: `FLIP_COPY(u_decoder.u_error.u_acc_ctl, copy)
         2: `FLIP_COPY(u_decoder.u_error.u_result_ctl, copy)
+        3: `FLIP_COPY(u_decoder.u_act_delay.u_write_entry, copy)
         default: `FLIP_COPY(u_decoder.u_error.g_threshold[1].u_high_bank.u_select, copy)
       endcase
       tmr_due[cycle] = 1;
@@ -347,8 +419,9 @@ module tb_decoder;
   function automatic int unsigned upset_cycle(input int unsigned base, input upset_t target,
                                               input int word);
     case (target.kind)
-      UpsetActStage: return base + ActCycle + word + target.stage;
-      UpsetActHalf: return base + GridCycle + word + 1;
+      UpsetActWord: return base + ActCycle + word + target.stage;
+      UpsetActOldRow: return base + ActCycle + word + target.stage;
+      UpsetActOut: return base + GridCycle + word;
       UpsetSquare: return base + GridCycle + 1 + word;
       UpsetStepSum: return base + GridCycle + 2 + word;
       UpsetAcc: return base + GridCycle + 3 + word;
@@ -370,6 +443,8 @@ module tb_decoder;
         LatentLow: s.z[k] = -32;
         default: s.z[k] = int'($urandom_range(63)) - 32;
       endcase
+      // the encoder sends 0 for the latents past the shape
+      if (k >= latents_in_use()) s.z[k] = 0;
     end
     decode(s);
     for (int c = 0; c < NumChannels; c++) begin
@@ -428,8 +503,8 @@ module tb_decoder;
     if (target.kind != UpsetNone) begin
       int word;
       case (target.kind)
-        UpsetActStage: word = $urandom_range(WordsPerFrame - 1);
-        UpsetActHalf: word = $urandom_range(WordsPerFrame - 2);
+        UpsetActWord: word = $urandom_range(WordsPerFrame - 1);
+        UpsetActOldRow: word = $urandom_range(WordsPerFrame - 2);
         UpsetResult: word = 0;
         default: word = $urandom_range(ConvOutSize - 1);
       endcase
@@ -667,7 +742,7 @@ module tb_decoder;
       s = slots[response_due[cycle]];
       response_due.delete(cycle);
       responses++;
-      suspect = decoder_enabled(cfg) && (s.upset || bad_words > 0);
+      suspect = decoder_enabled(cfg) && (s.upset || bad_read_words() > 0);
       check(rsp.valid, $sformatf("slot %0d response missing", s.id));
       check(rsp.suspect == suspect, $sformatf(
             "slot %0d suspect %0b, expected %0b", s.id, rsp.suspect, suspect));
@@ -734,6 +809,71 @@ module tb_decoder;
     parity_events = 0;
   endtask
 
+  // shape changes only between slots, as settings do
+  task automatic set_shape(input int filters, input int latents_count);
+    drain();
+    @(negedge clk);
+    cfg.shape.dec_filters = FilterCountWidth'(filters - 1);
+    cfg.shape.latents = LatentCountWidth'(latents_count - 1);
+    cfg.shape.conv_stride = 1'($urandom);
+    cfg.shape.conv_filters = FilterCountWidth'($urandom);
+    repeat (4) @(negedge clk);
+  endtask
+
+  // words read by the shape with good parity, the rest random with random parity
+  task automatic load_shape_words();
+    for (int unsigned a = 0; a < DecParamWords; a++) begin
+      int unsigned width;
+      width = map_width(DecoderMap, ParamAddrWidth'(a));
+      if (a >= DecRthrBase) continue;
+      if (shape_reads(a)) begin
+        write_word(a, draw(FillTypical, width, 0, (width == BiasWidth) ? 4096 : 128), width);
+      end else begin
+        write_word(a, $urandom, width, 1'($urandom));
+      end
+    end
+    for (int t = 0; t < NumThresholds; t++) set_threshold(t, $urandom_range(ErrMax));
+    wait_writes();
+    hits_seen.delete();
+    parity_events = 0;
+  endtask
+
+  // datapath registers of dense group 7 and filter 7, out of use below eight filters
+  int unsigned unused_upsets_done = 0;
+
+  task automatic unused_upsets(input int unsigned count);
+    for (int unsigned n = 0; n < count; n++) begin
+      repeat ($urandom_range(4, 12)) @(negedge clk);
+      case (n % 6)
+        0: `FLIP(u_decoder.u_dense.g_group[7].u_group.u_latent_reg.data_q)
+        1: `FLIP(u_decoder.u_dense.g_group[7].u_group.u_product_reg.data_q)
+        2: `FLIP(u_decoder.u_dense.g_group[7].u_group.u_sum_reg.data_q)
+        3: `FLIP(u_decoder.u_dense.g_group[7].u_group.u_hidden_reg.data_q)
+        4: `FLIP(u_decoder.u_tconv.g_filter[7].u_filter.g_products[1].u_products_reg.data_q)
+        default: `FLIP(u_decoder.u_tconv.g_filter[7].u_filter.g_products[3].u_products_reg.data_q)
+      endcase
+      unused_upsets_done++;
+    end
+  endtask
+
+  // one copy of a local shape copy, outvoted like any triplicated register
+  localparam int unsigned ShapeTmrUpsets = 9;
+  int unsigned shape_tmr_seen = 0;
+
+  task automatic shape_tmr_upset();
+    int unsigned copy;
+    int unsigned seen_before;
+    copy = $urandom_range(2);
+    seen_before = tmr_seen;
+    @(negedge clk);
+    if ($urandom_range(1) == 0) `FLIP_COPY(u_decoder.u_dense.g_group[3].u_group.u_shape, copy)
+    else `FLIP_COPY(u_decoder.u_tconv.g_filter[5].u_filter.u_shape, copy)
+    tmr_due[cycle] = 1;
+    tmr_planned++;
+    repeat (2) @(negedge clk);
+    if (tmr_seen == seen_before + 1) shape_tmr_seen++;
+  endtask
+
   int unsigned suspect_before;
   int unsigned flagged_before;
 
@@ -743,6 +883,7 @@ module tb_decoder;
 
     cfg.dec_dense_shift = ShiftWidth'(6);
     cfg.dec_conv_shift  = ShiftWidth'(8);
+    cfg.shape = ShapeReset;
     foreach (bad[a]) bad[a] = 1'b0;
     foreach (words[a]) words[a] = '0;
     repeat (4) @(negedge clk);
@@ -830,7 +971,7 @@ module tb_decoder;
       run_slots(30, 0, LatentRandom, ActRandom, ThresholdFixed);
       tmr_upsets(6);
     join
-    run_slots(12, 0, LatentRandom, ActRandom, ThresholdFixed, UpsetActStage, 9);
+    run_slots(12, 0, LatentRandom, ActRandom, ThresholdFixed, UpsetActWord, 9);
     run_slots(12, 0, LatentRandom, ActRandom, ThresholdFixed, UpsetAcc);
     check(suspect_responses == 0, "suspect while disabled");
     expect_no_hits("disabled with bad words");
@@ -889,19 +1030,20 @@ module tb_decoder;
 
     // upsets in the activation delay and the error stage flag their own slot only
     for (int trial = 0; trial < 3; trial++) begin
-      int stages[5] = '{1, 2, 9, 18, 19};
+      int stages[5] = '{1, 2, 9, ActWordRead - 1, ActWordRead};
       foreach (stages[k]) begin
         suspect_before = suspect_responses;
-        run_slots(9, 0, LatentRandom, ActRandom, ThresholdFixed, UpsetActStage, stages[k]);
+        run_slots(9, 0, LatentRandom, ActRandom, ThresholdFixed, UpsetActWord, stages[k]);
         check(suspect_responses - suspect_before == 3, $sformatf(
-              "activation stage %0d: %0d slots flagged, expected 3",
+              "activation word %0d cycles after its write: %0d slots flagged, expected 3",
               stages[k],
               suspect_responses - suspect_before
               ));
       end
-      for (upset_e kind = UpsetActHalf; kind <= UpsetResult; kind = upset_e'(int'(kind) + 1)) begin
+      for (upset_e kind = UpsetActOldRow; kind <= UpsetResult; kind = upset_e'(int'(kind) + 1)) begin
         suspect_before = suspect_responses;
-        run_slots(9, 0, LatentRandom, ActRandom, ThresholdFixed, kind);
+        run_slots(9, 0, LatentRandom, ActRandom, ThresholdFixed, kind,
+                  kind == UpsetActOldRow ? ActOldRowRead : 0);
         check(suspect_responses - suspect_before == 3, $sformatf(
               "%s: %0d slots flagged, expected 3", kind.name(), suspect_responses - suspect_before
               ));
@@ -912,9 +1054,82 @@ module tb_decoder;
       parity_events = 0;
     end
 
+    // Shapes: words that the shape does not read hold random values, half of them with bad
+    // parity, and the registers of dense group 7 and filter 7 are upset while they are out of
+    // use. Neither changes a result or raises a flag. A bad word that the shape reads flags
+    // every slot and is reported at its own address.
+    set_shifts(6, 8);
+    set_enabled(1'b1);
+    begin
+      int shape_filters[3] = '{1, 4, 8};
+      int shape_latents[3] = '{1, 8, 16};
+      int unsigned shape_responses = 0;
+      foreach (shape_filters[a]) begin
+        foreach (shape_latents[b]) begin
+          int unsigned read_addr[3];
+          string read_name[3];
+          set_shape(shape_filters[a], shape_latents[b]);
+          shape_tmr_upset();
+          load_shape_words();
+          check(bad_read_words() == 0, "bad word read by the shape after the load");
+          suspect_before = suspect_responses;
+          flagged_before = responses;
+          if (shape_filters[a] < NumFilters) begin
+            fork
+              run_slots(16, 1, LatentRandom, ActRandom, ThresholdTracked);
+              unused_upsets(12);
+            join
+          end else begin
+            run_slots(16, 1, LatentRandom, ActRandom, ThresholdTracked);
+          end
+          run_slots(4, 0, LatentRandom, ActNear, ThresholdTracked);
+          shape_responses += responses - flagged_before;
+          check(suspect_responses == suspect_before, $sformatf(
+                "D %0d K %0d: %0d slots flagged by unread words or unused registers",
+                shape_filters[a], shape_latents[b], suspect_responses - suspect_before));
+          expect_no_hits($sformatf("D %0d K %0d", shape_filters[a], shape_latents[b]));
+
+          read_addr = '{
+              DecWeightBase + 256 * $urandom_range(shape_filters[a] - 1) +
+                  16 * $urandom_range(15) + $urandom_range(shape_latents[b] - 1),
+              DecBiasBase + 16 * $urandom_range(shape_filters[a] - 1) + $urandom_range(15),
+              DecConvWeightBase + 9 * $urandom_range(shape_filters[a] - 1) + $urandom_range(8)
+          };
+          read_name = '{"EW", "EB", "TW"};
+          for (int w = 0; w < 3; w++) begin
+            write_word(read_addr[w], int'(words[read_addr[w]]), map_width(
+                       DecoderMap, ParamAddrWidth'(read_addr[w])), 1'b1);
+            wait_writes();
+            flagged_before = suspect_responses;
+            suspect_before = responses;
+            run_slots(4, 1, LatentRandom, ActRandom, ThresholdFixed);
+            check(suspect_responses - flagged_before == responses - suspect_before, $sformatf(
+                  "D %0d K %0d, bad read %s word: a slot not flagged", shape_filters[a],
+                  shape_latents[b], read_name[w]));
+            expect_hits(read_addr[w], $sformatf("D %0d K %0d, %s", shape_filters[a],
+                                                shape_latents[b], read_name[w]));
+            write_word(read_addr[w], int'(words[read_addr[w]]), map_width(
+                       DecoderMap, ParamAddrWidth'(read_addr[w])));
+            wait_writes();
+            hits_seen.delete();
+            parity_events = 0;
+          end
+        end
+      end
+      $display("shapes: %0d responses, %0d upsets of unused registers, %0d shape copy upsets",
+               shape_responses, unused_upsets_done, shape_tmr_seen);
+      check(shape_responses == 9 * 20, $sformatf("%0d responses in the shapes", shape_responses));
+      check(unused_upsets_done == 6 * 12, $sformatf(
+            "%0d upsets of unused registers", unused_upsets_done));
+      check(shape_tmr_seen == ShapeTmrUpsets, $sformatf(
+            "%0d mismatches of the shape copies seen", shape_tmr_seen));
+      set_shape(NumFilters, NumLatents);
+      load_words(FillTypical);
+    end
+
     // the cases the sections above aim at did occur
     check(responses == slots_sent, $sformatf("%0d responses for %0d slots", responses, slots_sent));
-    check(tmr_planned == 16 && tmr_seen == tmr_planned, $sformatf(
+    check(tmr_planned == 16 + ShapeTmrUpsets && tmr_seen == tmr_planned, $sformatf(
           "%0d tmr mismatches seen for %0d upsets", tmr_seen, tmr_planned));
     check(hidden_zero > 1000 && hidden_full > 1000 && hidden_inside > 5000, $sformatf(
           "h' at 0, at 255 and inside: %0d, %0d, %0d", hidden_zero, hidden_full, hidden_inside));
