@@ -35,14 +35,6 @@ export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 export PDN_TCL = $(repository)/syn/pnr/pdn.tcl
 
-# The decoder's activation delay is a shift register of 2,613 flops without logic between
-# them. After the clock tree these paths keep about 0.12 ns of hold slack at the fast
-# corner, and raising each of them to the 0.2 ns margin takes one buffer per flop, past
-# the repair's buffer limit, so this block is repaired to 0.1 ns.
-ifeq ($(PNR_BLOCK),bz_dec_act_delay)
-export HOLD_SLACK_MARGIN = 0.1
-endif
-
 # floorplans
 # The latency buffer holds 12 macros of 784 x 119 um, 4 of 237 x 119 um and one of
 # 417 x 119 um, about 1.3 mm2, in four facing pairs of rows with a 140 um channel each.
