@@ -22,7 +22,7 @@ TOP_OPT ?= OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
 TOP_GROUPS ?= 48
 VERILATOR_SIM := $(VERILATOR) --binary --timing --assert \
 	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
-SIM_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED)
+SIM_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED) +CASES=$(abspath dv/tests/cases)
 
 # coverage builds write one data file per test into $(BUILD)/coverage
 COVERAGE ?= 0
@@ -86,6 +86,10 @@ CAMPAIGN_ARGS = +verilator+error+limit+1000000
 CAMPAIGN_CI_UPSETS ?= 800
 CAMPAIGN_SEEDS ?= 101 102 103 104
 CAMPAIGN_UPSETS ?= 1500
+# these seeds of campaign-long run in a shape of their own: stride 1, two filters, eight
+# latents and four decoder filters
+CAMPAIGN_SHAPE_SEEDS ?= 103 104
+CAMPAIGN_SHAPE ?= 371
 
 top-campaign:
 	@mkdir -p $(BUILD)/top
@@ -99,8 +103,11 @@ top-campaign:
 campaign-long:
 	@mkdir -p $(BUILD)/top
 	@cd $(BUILD)/top && for seed in $(CAMPAIGN_SEEDS); do \
+		shape=; for shaped in $(CAMPAIGN_SHAPE_SEEDS); do \
+			if [ $$shaped = $$seed ]; then shape=+CAMPAIGN_SHAPE=$(CAMPAIGN_SHAPE); fi; \
+		done; \
 		./Vtb +verilator+seed+$$seed +verilator+rand+reset+2 +SEED=$$seed $(CAMPAIGN_ARGS) \
-			+TEST=campaign +UPSETS=$(CAMPAIGN_UPSETS) > campaign_long_$$seed.log 2>&1 & \
+			+TEST=campaign +UPSETS=$(CAMPAIGN_UPSETS) $$shape > campaign_long_$$seed.log 2>&1 & \
 	done; wait; status=0; for seed in $(CAMPAIGN_SEEDS); do \
 		if grep -q '^TEST PASSED' campaign_long_$$seed.log; then result=PASS; else result=FAIL; status=1; fi; \
 		grep '^campaign:' campaign_long_$$seed.log | sed -e "s/^campaign:/seed $$seed:/"; \

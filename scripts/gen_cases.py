@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Fixed encoder and decoder vector sets for the testbench, computed with NumPy."""
+"""Fixed encoder and decoder vector sets for the testbench, computed with NumPy.
+
+The files in dv/tests/cases are written by this script and committed with it. Running
+"scripts/gen_cases.py" with its defaults (--out dv/tests/cases --seed 2026) reproduces
+every one of them byte for byte.
+"""
 
 import argparse
 import pathlib
@@ -26,6 +31,19 @@ EW, EB, TW, TB, RTHR = 0, 2048, 2176, 2248, 2249
 DEC_SHIFTS = {"dec_dense": 6, "dec_conv": 8}
 ERR_MAX = 64 * 255 ** 2
 
+# layer shapes as counts, the reset shape first
+RESET_SHAPE = {"stride": 2, "filters": 8, "latents": 16, "dec_filters": 8}
+
+# Shape sets, each with its own words and frames. The decoder runs in every set, and the
+# mode is the one the test writes to ANOMALY_MODE (field 0 in bits 1:0).
+SHAPE_SETS = {
+    "s1f2k16": {"stride": 1, "filters": 2, "latents": 16, "dec_filters": 8, "mode": 0b1001},
+    "s1f1": {"stride": 1, "filters": 1, "latents": 12, "dec_filters": 3, "mode": 0b0110},
+    "s2f4k8": {"stride": 2, "filters": 4, "latents": 8, "dec_filters": 6, "mode": 0b1101},
+    "k1": {"stride": 2, "filters": 8, "latents": 1, "dec_filters": 1, "mode": 0b0111},
+}
+SHAPE_FRAMES = 160
+
 
 def rshift_round(value, shift):
     value = np.asarray(value, dtype=np.int64)
@@ -37,6 +55,55 @@ def rshift_round(value, shift):
 def as_signed(words, bits):
     words = np.asarray(words, dtype=np.int64) & ((1 << bits) - 1)
     return np.where(words >= 1 << (bits - 1), words - (1 << bits), words)
+
+
+def shape_value(shape):
+    """SHAPE register value of a shape given as counts."""
+    return ((shape["dec_filters"] - 1) << 8 | (shape["latents"] - 1) << 4
+            | (shape["stride"] == 2) << 3 | (shape["filters"] - 1))
+
+
+def dense_table(shape):
+    """Filter, centre row and column of every dense input n, or None where n is 0.
+
+    n = 16g + 4q + p carries lane l = 4g + p of step q. At stride 2 that is filter g at
+    output row q and column p (centre 2q, 2p with padding). At stride 1 step 0 and lanes
+    from 12F or 24 on are 0, and lane l is filter l div 12 at centre row
+    2q - 1 + (l mod 12) div 6 and column l mod 6 + 1.
+    """
+    table = []
+    for n in range(128):
+        g, q, p = n // 16, (n // 4) % 4, n % 4
+        lane = 4 * g + p
+        if shape["stride"] == 2:
+            table.append((g, 2 * q, 2 * p) if g < shape["filters"] else None)
+        elif q == 0 or lane >= 24 or lane >= 12 * shape["filters"]:
+            table.append(None)
+        else:
+            table.append((lane // 12, 2 * q - 1 + (lane % 12) // 6, lane % 6 + 1))
+    return table
+
+
+def words_read(shape):
+    """Masks of the encoder and decoder words that a shape reads (decoder enabled)."""
+    table = dense_table(shape)
+    used = np.array([entry is not None for entry in table])
+    filters, latents, dec_filters = shape["filters"], shape["latents"], shape["dec_filters"]
+    enc = np.ones(PARAM_WORDS, dtype=bool)
+    enc[CW + 9 * filters:CW + 72] = False
+    enc[CB + filters:CB + 8] = False
+    dw = np.zeros((16, 128), dtype=bool)
+    dw[:latents] = used[None, :]
+    enc[DW:DW + 2048] = dw.reshape(2048)
+    for base in (DB, MEAN, IV):
+        enc[base + latents:base + 16] = False
+    dec = np.ones(DEC_PARAM_WORDS, dtype=bool)
+    ew = np.zeros((128, 16), dtype=bool)
+    ew[:16 * dec_filters, :latents] = True
+    dec[EW:EW + 2048] = ew.reshape(2048)
+    dec[EB + 16 * dec_filters:EB + 128] = False
+    dec[TW + 9 * dec_filters:TW + 72] = False
+    return enc, dec
 
 
 def unpack(words):
@@ -59,7 +126,7 @@ def unpack(words):
     }
 
 
-def encode(samples, words, shifts):
+def encode(samples, words, shifts, shape=RESET_SHAPE):
     """Integer encoder on a batch of frames, samples shaped (frames, 64)."""
     p = unpack(words)
     x = np.asarray(samples, dtype=np.int64)
@@ -72,21 +139,27 @@ def encode(samples, words, shifts):
     esum_raw = e.sum(axis=1)
     esum = np.minimum(esum_raw >> shifts["esum"], 1023)
 
+    # every filter at every centre 0 to 7 with padding 1, then the shape picks its outputs
     grid = np.zeros((x.shape[0], 10, 10), dtype=np.int64)
     grid[:, 1:9, 1:9] = act.reshape(-1, 8, 8)
-    conv = np.zeros((x.shape[0], 8, 4, 4), dtype=np.int64)
+    conv = np.zeros((x.shape[0], 8, 8, 8), dtype=np.int64)
     for u in range(3):
         for v in range(3):
-            window = grid[:, u:u + 8:2, v:v + 8:2]
-            conv += p["cw"][None, :, u, v, None, None] * window[:, None, :, :]
+            conv += p["cw"][None, :, u, v, None, None] * grid[:, None, u:u + 8, v:v + 8]
     conv += p["cb"][None, :, None, None]
     assert np.all(np.abs(conv) < 1 << 20)
-    h = np.minimum(rshift_round(np.maximum(conv, 0), shifts["conv"]), 255).reshape(-1, 128)
+    out = np.minimum(rshift_round(np.maximum(conv, 0), shifts["conv"]), 255)
+    h = np.zeros((x.shape[0], 128), dtype=np.int64)
+    for n, entry in enumerate(dense_table(shape)):
+        if entry is not None:
+            h[:, n] = out[:, entry[0], entry[1], entry[2]]
 
+    latents = shape["latents"]
     z = h @ p["dw"].T + p["db"]
+    z[:, latents:] = 0
     assert np.all(np.abs(z) < 1 << 24)
     latent = np.clip(rshift_round(z, shifts["dense"]), -32, 31)
-    score = ((latent - p["mean"]) ** 2 * p["iv"]).sum(axis=1)
+    score = ((latent - p["mean"]) ** 2 * p["iv"])[:, :latents].sum(axis=1)
     anomaly = (score[:, None] > p["thr"][None, :]).astype(np.int64)
     return {"raw": raw, "act": act, "h": h, "latent": latent, "score": score,
             "anomaly": anomaly, "esum_raw": esum_raw, "esum": esum}
@@ -106,12 +179,17 @@ def unpack_decoder(words):
     }
 
 
-def decode(latent, act, words, shifts):
-    """Integer decoder on a batch, latents shaped (frames, 16) and activations (frames, 64)."""
+def decode(latent, act, words, shifts, shape=RESET_SHAPE):
+    """Integer decoder on a batch, latents shaped (frames, 16) and activations (frames, 64).
+
+    Latents from K on are 0 already, and the values h' of filters from D on are 0, so
+    the transposed convolution takes nothing from those filters.
+    """
     p = unpack_decoder(words)
     z = np.asarray(latent, dtype=np.int64)
     a = np.asarray(act, dtype=np.int64)
     s = z @ p["ew"].T + p["eb"]
+    s[:, 16 * shape["dec_filters"]:] = 0
     assert np.all(s < 1 << 17) and np.all(s >= -(1 << 17))
     hidden = np.minimum(rshift_round(np.maximum(s, 0), shifts["dec_dense"]), 255)
     h = hidden.reshape(-1, 8, 4, 4)
@@ -241,16 +319,17 @@ def frame_set(rng):
     return frames
 
 
-def pick_shifts(samples, words):
-    """Smallest shifts that keep most conv outputs and latents off the rails."""
+def pick_shifts(samples, words, shape=RESET_SHAPE):
+    """Smallest shifts that keep most conv outputs and latents in use off the rails."""
     shifts = {"act": 15, "conv": 0, "dense": 0, "esum": 8}
+    used = np.array([entry is not None for entry in dense_table(shape)])
     while True:
-        h = encode(samples, words, shifts)["h"]
+        h = encode(samples, words, shifts, shape)["h"][:, used]
         if np.mean(h == 255) < 0.02:
             break
         shifts["conv"] += 1
     while True:
-        latent = encode(samples, words, shifts)["latent"]
+        latent = encode(samples, words, shifts, shape)["latent"][:, :shape["latents"]]
         if np.mean(np.abs(latent) >= 31) < 0.03:
             break
         shifts["dense"] += 1
@@ -407,12 +486,121 @@ def write_cases(out, seed):
     return shifts, result, decoder
 
 
+def shape_frames(rng, count):
+    """Showers over a raised floor, so that every activation of every frame is above 0."""
+    rows, cols = np.mgrid[0:8, 0:8]
+    frames = np.zeros((count, 64), dtype=np.int64)
+    for n in range(count):
+        level = rng.uniform(160, 260) + rng.normal(0, 8, 64)
+        for _ in range(rng.integers(0, 4)):
+            row, col = rng.uniform(-0.5, 7.5, 2)
+            width = rng.uniform(0.6, 2.0)
+            peak = rng.uniform(200, 4000)
+            level += peak * np.exp(-((rows - row) ** 2 + (cols - col) ** 2)
+                                   / (2 * width ** 2)).reshape(64)
+        frames[n] = np.clip(np.round(level), 0, 4095)
+    frames[-4:-2] = 4095
+    frames[-2:] = rng.integers(150, 4096, (2, 64))
+    return frames
+
+
+def draw_shape_params(rng, shape):
+    """Random words where the shape reads and 0 elsewhere, except the step-0 dense words
+    at stride 1, which stay random and non-zero: no output of step 0 may reach them."""
+    words = np.zeros(PARAM_WORDS, dtype=np.int64)
+    words[PED:PED + 64] = rng.integers(0, 80, 64)
+    words[GAIN:GAIN + 64] = rng.integers(180, 400, 64)
+    words[ZS:ZS + 64] = rng.integers(0, 40, 64)
+    words[SCALE] = rng.integers(150, 230)
+    words[CW:CW + 72] = np.clip(np.round(rng.normal(6, 30, 72)), -128, 127)
+    words[CB:CB + 8] = rng.integers(-2000, 2000, 8)
+    words[DW:DW + 2048] = np.clip(np.round(rng.normal(0, 28, 2048)), -128, 127)
+    words[DB:DB + 16] = rng.integers(-20000, 20000, 16)
+    words[MEAN:MEAN + 16] = rng.integers(-6, 7, 16)
+    words[IV:IV + 16] = rng.integers(4, 200, 16)
+    enc_read, _ = words_read(shape)
+    words[~enc_read] = 0
+    if shape["stride"] == 1:
+        step0 = np.zeros((16, 128), dtype=bool)
+        step0[:, (np.arange(128) // 4) % 4 == 0] = True
+        index = DW + np.flatnonzero(step0.reshape(2048))
+        words[index] = rng.integers(1, 128, index.size) * rng.choice([-1, 1], index.size)
+    return words & 0xFFFF
+
+
+def write_shape_set(out, name, spec, seed, index):
+    """Words, frames, settings and NumPy results of one shape set."""
+    shape = {key: spec[key] for key in RESET_SHAPE}
+    rng = np.random.default_rng([seed, 10 + index])
+    samples = shape_frames(rng, SHAPE_FRAMES)
+    words = draw_shape_params(rng, shape)
+    shifts = pick_shifts(samples, words, shape)
+    score = encode(samples, words, shifts, shape)["score"]
+    for t, value in enumerate([int(np.percentile(score, 50)), int(np.percentile(score, 80))]):
+        words[THR + 2 * t] = value & 0xFFFF
+        words[THR + 2 * t + 1] = (value >> 16) & 0xFF
+    result = encode(samples, words, shifts, shape)
+    if shape["stride"] == 1:
+        assert result["act"].min() > 0, f"{name}: an activation is 0"
+
+    _, dec_read = words_read(shape)
+    dec_words = draw_decoder(rng)
+    dec_words[~dec_read] = 0
+    err = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)["err"]
+    set_rthr(dec_words, [int(np.percentile(err, 40)), int(np.percentile(err, 75))])
+    dec = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)
+
+    with open(out / f"params_{name}.hex", "w") as f:
+        f.write(HEADER + "\n")
+        f.writelines(f"{int(w):04x}\n" for w in words)
+    write_dec_words(out / f"dec_params_{name}.hex", dec_words,
+                    f"decoder words of shape {name}, 0 where the shape does not read")
+    with open(out / f"frames_{name}.hex", "w") as f:
+        f.write(HEADER + "\n")
+        for frame in samples:
+            f.writelines(f"{w:048x}\n" for w in to_fe_words(frame))
+    with open(out / f"settings_{name}.txt", "w") as f:
+        f.write(HEADER + "\n")
+        f.write(f"# SHAPE {shape_value(shape):#06x}\n")
+        for key in ("act", "conv", "dense", "esum"):
+            f.write(f"{key}_shift {shifts[key]}\n")
+        for key in ("dec_dense", "dec_conv"):
+            f.write(f"{key}_shift {DEC_SHIFTS[key]}\n")
+        f.write(f"conv_stride {shape['stride']}\nconv_filters {shape['filters']}\n")
+        f.write(f"latents {shape['latents']}\ndec_filters {shape['dec_filters']}\n")
+        f.write(f"anomaly_mode {spec['mode']}\nframes {SHAPE_FRAMES}\n")
+    with open(out / f"expected_{name}.txt", "w") as f:
+        f.write(HEADER + "\n")
+        f.write("# latent 0-15, score, distance bits, esum raw, esum, frame with tag = index "
+                "and the distance bits\n")
+        for n in range(SHAPE_FRAMES):
+            anomaly = result["anomaly"][n]
+            fields = [str(v) for v in result["latent"][n]]
+            fields += [str(result["score"][n]), f"{anomaly[1]}{anomaly[0]}",
+                       str(result["esum_raw"][n]), str(result["esum"][n])]
+            fields.append(f"{data_frame(n, anomaly, result['latent'][n], result['esum'][n]):032x}")
+            f.write(" ".join(fields) + "\n")
+    with open(out / f"expected_dec_{name}.txt", "w") as f:
+        f.write(HEADER + "\n")
+        f.write("# x' of channels 0-63, err, distance bits, reconstruction bits, anomaly bits with "
+                "ANOMALY_MODE fields 0, 1, 2 and 3 (bit 1 then bit 0)\n")
+        modes = anomaly_modes(result["anomaly"], dec["recon"])
+        for n in range(SHAPE_FRAMES):
+            fields = [str(v) for v in dec["grid"][n]] + [str(dec["err"][n])]
+            for bits in [result["anomaly"], dec["recon"]] + modes:
+                fields.append(f"{bits[n][1]}{bits[n][0]}")
+            f.write(" ".join(fields) + "\n")
+    return shifts, result, dec
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="dv/tests/cases")
     parser.add_argument("--seed", type=int, default=2026)
     args = parser.parse_args()
     shifts, result, decoder = write_cases(pathlib.Path(args.out), args.seed)
+    shape_results = {name: write_shape_set(pathlib.Path(args.out), name, spec, args.seed, index)
+                     for index, (name, spec) in enumerate(SHAPE_SETS.items())}
     latent = result["latent"]
     print(f"shifts {shifts}")
     print(f"latents at the rails {np.mean(np.abs(latent) >= 31):.3f}, "
@@ -422,6 +610,15 @@ def main():
         print(f"decoder{suffix}: h' at 0 {np.mean(dec['hidden'] == 0):.3f} "
               f"and 255 {np.mean(dec['hidden'] == 255):.3f}, "
               f"x' at 0 {np.mean(dec['grid'] == 0):.3f} and 255 {np.mean(dec['grid'] == 255):.3f}, "
+              f"err {dec['err'].min()} to {dec['err'].max()}, "
+              f"reconstruction rates {dec['recon'].mean(axis=0)}")
+    for name, (shape_shifts, shape_result, dec) in shape_results.items():
+        latents = SHAPE_SETS[name]["latents"]
+        print(f"shape {name}: shifts {shape_shifts}, "
+              f"latents at the rails {np.mean(np.abs(shape_result['latent'][:, :latents]) >= 31):.3f}, "
+              f"activations at 0 {np.mean(shape_result['act'] == 0):.3f} "
+              f"and 255 {np.mean(shape_result['act'] == 255):.3f}, "
+              f"anomaly rates {shape_result['anomaly'].mean(axis=0)}, "
               f"err {dec['err'].min()} to {dec['err'].max()}, "
               f"reconstruction rates {dec['recon'].mean(axis=0)}")
 

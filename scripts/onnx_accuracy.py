@@ -4,8 +4,12 @@
 The networks take the case parameters and settings, with the hardware's clipping ranges
 but no intermediate rounding. "generate" writes the input frames for test_accuracy into
 the run folder and "check" compares the latents, rebuilt grids and err that the test
-wrote there. The float decoder is fed the latents of the block, and the rebuilt grids
-and err must equal the NumPy integer decoder exactly.
+wrote there. The latents are checked in the reset shape and in the shapes of
+ACCURACY_SHAPES, each with the words of its case set. The float encoder of a shape is
+the usual network with that shape's convolution (valid windows at stride 1), its filters
+and latents, and its dense weights taken from the words in the index order of the layer
+shape. The float decoder is fed the latents of the block in the reset shape, and the
+rebuilt grids and err must equal the NumPy integer decoder exactly.
 """
 
 import argparse
@@ -28,18 +32,36 @@ LATENT_FILE = "accuracy_latents.txt"
 DECODER_FILE = "accuracy_decoder.txt"
 CASES = pathlib.Path(__file__).resolve().parent.parent / "dv" / "tests" / "cases"
 
+# shape sets of gen_cases.py whose latents test_accuracy writes to accuracy_latents_<name>.txt
+ACCURACY_SHAPES = ("s1f2k16", "s2f4k8")
 
-def read_cases():
-    lines = (CASES / "params.hex").read_text().split("\n")
+
+def read_cases(name=""):
+    """Encoder words, shifts and shape of the main set or of a shape set."""
+    suffix = f"_{name}" if name else ""
+    path = CASES / f"params{suffix}.hex"
+    if not path.exists():
+        raise SystemExit(f"FAIL: {path} missing")
+    lines = path.read_text().split("\n")
     words = np.array([int(x, 16) for x in lines if x and not x.startswith("#")], dtype=np.int64)
     if words.size != gen_cases.PARAM_WORDS:
-        raise SystemExit(f"params.hex holds {words.size} words")
+        raise SystemExit(f"FAIL: {path.name} holds {words.size} words")
     shifts = {}
-    for line in (CASES / "settings.txt").read_text().split("\n"):
+    shape = dict(gen_cases.RESET_SHAPE)
+    for line in (CASES / f"settings{suffix}.txt").read_text().split("\n"):
         if line and not line.startswith("#"):
-            name, value = line.split()
-            shifts[name.replace("_shift", "")] = int(value)
-    return words, shifts
+            key, value = line.split()
+            if key == "conv_stride":
+                shape["stride"] = int(value)
+            elif key == "conv_filters":
+                shape["filters"] = int(value)
+            elif key in ("latents", "dec_filters"):
+                shape[key] = int(value)
+            else:
+                shifts[key.replace("_shift", "")] = int(value)
+    if not {"act", "conv", "dense", "esum"} <= set(shifts):
+        raise SystemExit(f"FAIL: settings{suffix}.txt holds {sorted(shifts)}")
+    return words, shifts, shape
 
 
 def read_decoder_cases():
@@ -60,9 +82,35 @@ def read_decoder_cases():
     return words, shifts
 
 
-def float_network(words, shifts):
+def dense_matrix(p, shape):
+    """Dense weights and biases against the flattened convolution output of the shape.
+
+    Output (f, i, j) of a stride-2 filter is centre (2i, 2j) and output (f, i, j) of a
+    stride-1 filter is centre (i + 1, j + 1). Latents from K on get no weight or bias.
+    """
+    size = 4 if shape["stride"] == 2 else 6
+    weights = np.zeros((shape["filters"] * size * size, 16))
+    for n, entry in enumerate(gen_cases.dense_table(shape)):
+        if entry is None:
+            continue
+        f, row, col = entry
+        i, j = (row // 2, col // 2) if shape["stride"] == 2 else (row - 1, col - 1)
+        weights[f * size * size + i * size + j] = p["dw"][:, n]
+    bias = p["db"].astype(np.float64)
+    weights[:, shape["latents"]:] = 0
+    bias[shape["latents"]:] = 0
+    return weights, bias
+
+
+def float_network(words, shifts, shape=gen_cases.RESET_SHAPE):
     p = gen_cases.unpack(words)
     f32 = np.float32
+    filters = shape["filters"]
+    dense_weights, dense_bias = dense_matrix(p, shape)
+    if shape["stride"] == 2:
+        conv_args = {"strides": [2, 2], "pads": [1, 1, 1, 1]}
+    else:
+        conv_args = {"strides": [1, 1], "pads": [0, 0, 0, 0]}
 
     def const(name, value):
         return numpy_helper.from_array(np.asarray(value, dtype=f32), name)
@@ -71,9 +119,9 @@ def float_network(words, shifts):
         const("ped", p["ped"]), const("gain", p["gain"] / 16.0), const("zs", p["zs"]),
         const("act_scale", p["scale"] / 2.0 ** shifts["act"]),
         const("zero", 0.0), const("e_max", 65535.0), const("a_max", 255.0),
-        const("cw", p["cw"].reshape(8, 1, 3, 3)), const("cb", p["cb"]),
+        const("cw", p["cw"][:filters].reshape(filters, 1, 3, 3)), const("cb", p["cb"][:filters]),
         const("conv_scale", 1.0 / 2.0 ** shifts["conv"]),
-        const("dw", p["dw"].T), const("db", p["db"]),
+        const("dw", dense_weights), const("db", dense_bias),
         const("dense_scale", 1.0 / 2.0 ** shifts["dense"]),
         const("z_min", -32.0), const("z_max", 31.0),
         numpy_helper.from_array(np.array([-1, 1, 8, 8], dtype=np.int64), "grid_shape"),
@@ -90,8 +138,7 @@ def float_network(words, shifts):
         helper.make_node("Clip", ["a_lin", "zero", "a_max"], ["a"]),
         # convolution
         helper.make_node("Reshape", ["a", "grid_shape"], ["grid"]),
-        helper.make_node("Conv", ["grid", "cw", "cb"], ["y"], kernel_shape=[3, 3],
-                         strides=[2, 2], pads=[1, 1, 1, 1]),
+        helper.make_node("Conv", ["grid", "cw", "cb"], ["y"], kernel_shape=[3, 3], **conv_args),
         helper.make_node("Relu", ["y"], ["y_pos"]),
         helper.make_node("Mul", ["y_pos", "conv_scale"], ["h_lin"]),
         helper.make_node("Clip", ["h_lin", "zero", "a_max"], ["h_grid"]),
@@ -231,34 +278,64 @@ def generate(directory):
     return 0
 
 
-def check(directory):
-    words, shifts = read_cases()
-    frames = accuracy_frames()
-    rows = read_rows(directory / LATENT_FILE, 16)
-    if rows is None:
-        return 1
-    rtl = np.array(rows, dtype=np.int64)
+def shape_name(shape):
+    return (f"stride {shape['stride']}, {shape['filters']} filters, {shape['latents']} latents "
+            f"(SHAPE {gen_cases.shape_value(shape):#06x})")
 
-    session = float_network(words, shifts)
+
+def check_latents(directory, frames, name):
+    """Latents of one shape against its float encoder; returns the status, the latents of
+    the block and the activations of the float network."""
+    words, shifts, shape = read_cases(name)
+    path = directory / (f"accuracy_latents_{name}.txt" if name else LATENT_FILE)
+    rows = read_rows(path, 16)
+    if rows is None:
+        return 1, None, None
+    try:
+        rtl = np.array(rows, dtype=np.int64)
+    except ValueError as error:
+        print(f"FAIL: {path} unparsed: {error}")
+        return 1, None, None
+
+    session = float_network(words, shifts, shape)
     reference, activations = session.run(["latent", "a"], {"x": frames.astype(np.float32)})
     reference = reference.astype(np.float64)
-    integer = gen_cases.encode(frames, words, shifts)["latent"]
+    integer = gen_cases.encode(frames, words, shifts, shape)["latent"]
 
-    within = np.abs(rtl - reference) <= 1.0
+    used = shape["latents"]
+    within = np.abs(rtl[:, :used] - reference[:, :used]) <= 1.0
     share = within.mean()
-    integer_share = (np.abs(integer - reference) <= 1.0).mean()
+    integer_share = (np.abs(integer[:, :used] - reference[:, :used]) <= 1.0).mean()
     exact = (rtl == integer).mean()
-    print(f"frames {FRAMES}, latents {rtl.size}")
-    print(f"RTL latents within 1 LSB of the float network: {share:.4%}")
-    print(f"NumPy integer latents within 1 LSB of the float network: {integer_share:.4%}")
-    print(f"RTL latents equal to the NumPy integer encoder: {exact:.4%}")
-    print(f"largest difference {np.abs(rtl - reference).max():.3f} LSB")
+    print(f"{shape_name(shape)}: RTL latents within 1 LSB of the float encoder: {share:.4%} "
+          f"of {within.size} latents ({FRAMES} frames)")
+    print(f"  NumPy integer latents within 1 LSB of the float encoder: {integer_share:.4%}, "
+          f"RTL latents equal to the NumPy integer encoder: {exact:.4%}, "
+          f"largest difference {np.abs(rtl[:, :used] - reference[:, :used]).max():.3f} LSB")
     status = 0
     if share < REQUIRED_SHARE:
-        print(f"FAIL: {share:.4%} below {REQUIRED_SHARE:.0%}")
+        print(f"FAIL: {shape_name(shape)}: {share:.4%} below {REQUIRED_SHARE:.0%}")
         status = 1
-    if check_decoder(directory, frames, words, shifts, rtl, activations.astype(np.float64)):
+    if used < 16 and np.any(rtl[:, used:] != 0):
+        print(f"FAIL: {shape_name(shape)}: {np.count_nonzero(rtl[:, used:])} latents from K on "
+              f"are not 0")
         status = 1
+    return status, rtl, activations.astype(np.float64)
+
+
+def check(directory):
+    frames = accuracy_frames()
+    status, rtl, activations = check_latents(directory, frames, "")
+    for name in ACCURACY_SHAPES:
+        if check_latents(directory, frames, name)[0]:
+            status = 1
+    if rtl is None:
+        print("FAIL: decoder not checked, the latents of the reset shape are missing")
+        status = 1
+    else:
+        words, shifts, _ = read_cases()
+        if check_decoder(directory, frames, words, shifts, rtl, activations):
+            status = 1
     print("FAIL" if status else "PASS")
     return status
 

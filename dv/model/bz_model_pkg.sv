@@ -50,18 +50,95 @@ package bz_model_pkg;
     return value & ((longint'(1) <<< width) - 1);
   endfunction
 
-  // the case folder, searched upwards from the run folder so any build folder works
-  function automatic string find_cases_dir();
-    string path = "dv/tests/cases";
-    for (int level = 0; level < 8; level++) begin
-      int fd = $fopen({path, "/params.hex"}, "r");
-      if (fd != 0) begin
-        $fclose(fd);
-        return path;
+  // the case folder, given by +CASES=<dir>
+  function automatic string cases_dir();
+    string path;
+    int fd;
+    if (!$value$plusargs("CASES=%s", path)) $fatal(1, "no +CASES=<dir> given");
+    fd = $fopen({path, "/params.hex"}, "r");
+    if (fd == 0) $fatal(1, "case folder %s has no params.hex", path);
+    $fclose(fd);
+    return path;
+  endfunction
+
+  // layer shape fields as counts
+  function automatic int shape_filters(bz_shape_t shape);
+    return int'(shape.conv_filters) + 1;
+  endfunction
+
+  function automatic int shape_stride(bz_shape_t shape);
+    return shape.conv_stride ? 2 : 1;
+  endfunction
+
+  function automatic int shape_latents(bz_shape_t shape);
+    return int'(shape.latents) + 1;
+  endfunction
+
+  function automatic int shape_dec_filters(bz_shape_t shape);
+    return int'(shape.dec_filters) + 1;
+  endfunction
+
+  // SHAPE as written, stride 1 or 2 and the other fields as counts
+  function automatic bz_shape_t make_shape(int stride, int filters, int latents, int dec_filters);
+    bz_shape_t shape;
+    shape.conv_stride = (stride == 2);
+    shape.conv_filters = FilterCountWidth'(filters - 1);
+    shape.latents = LatentCountWidth'(latents - 1);
+    shape.dec_filters = FilterCountWidth'(dec_filters - 1);
+    return shape;
+  endfunction
+
+  // dense input n = 16g + 4q + p carries a convolution output in use
+  function automatic bit dense_input_used(bz_shape_t shape, int n);
+    int step = (n / FilterUnitLanes) % WordsPerFrame;
+    int lane = FilterUnitLanes * (n / (FilterUnitLanes * WordsPerFrame)) + n % FilterUnitLanes;
+    return conv_lane_used(shape.conv_stride, shape.conv_filters, step, lane);
+  endfunction
+
+  // Steps of a slot in which the shape reads a working word, store 0 the encoder's and 1
+  // the decoder's with the address inside the store. Words read once per slot outside the
+  // stepped layers (capture, scorer, decoder) give every step.
+  function automatic bit [WordsPerFrame-1:0] shape_word_steps(bz_shape_t shape, bit decoder_on,
+                                                              int store, int address);
+    bit [WordsPerFrame-1:0] every = '1;
+    if (store != 0) begin
+      int index = (address >= DecParamSpaceBase) ? address - DecParamSpaceBase : address;
+      if (!decoder_on) return '0;
+      if (index >= DecWeightBase && index < DecWeightBase + DenseInputs * NumLatents) begin
+        int n = (index - DecWeightBase) / NumLatents;
+        int k = (index - DecWeightBase) % NumLatents;
+        return (n / 16 < shape_dec_filters(shape) && k < shape_latents(shape)) ? every : '0;
       end
-      path = {"../", path};
+      if (index >= DecBiasBase && index < DecBiasBase + DenseInputs)
+        return ((index - DecBiasBase) / 16 < shape_dec_filters(shape)) ? every : '0;
+      if (index >= DecConvWeightBase && index < DecConvWeightBase + NumFilters * 9)
+        return ((index - DecConvWeightBase) / 9 < shape_dec_filters(shape)) ? every : '0;
+      return (index < DecParamWords) ? every : '0;
     end
-    return "";
+    if (address >= ParamConvWeightBase && address < ParamConvWeightBase + NumFilters * 9) begin
+      if ((address - ParamConvWeightBase) / 9 >= shape_filters(shape)) return '0;
+      return shape.conv_stride ? every : 4'b1110;
+    end
+    if (address >= ParamConvBiasBase && address < ParamConvBiasBase + NumFilters) begin
+      if (address - ParamConvBiasBase >= shape_filters(shape)) return '0;
+      return shape.conv_stride ? every : 4'b1110;
+    end
+    if (address >= ParamDenseWeightBase && address < ParamDenseWeightBase + NumLatents * DenseInputs)
+    begin
+      int k = (address - ParamDenseWeightBase) / DenseInputs;
+      int n = (address - ParamDenseWeightBase) % DenseInputs;
+      if (k >= shape_latents(shape) || !dense_input_used(shape, n)) return '0;
+      return 4'b0001 << ((n / FilterUnitLanes) % WordsPerFrame);
+    end
+    if (address >= ParamDenseBiasBase && address < ParamInvVarBase + NumLatents)
+      return ((address - ParamDenseBiasBase) % NumLatents < shape_latents(shape)) ? every : '0;
+    return (address < ParamWords) ? every : '0;
+  endfunction
+
+  // the shape reads the word in some step, so its parity is checked
+  function automatic bit shape_word_read(bz_shape_t shape, bit decoder_on, int store,
+                                         int address);
+    return shape_word_steps(shape, decoder_on, store, address) != '0;
   endfunction
 
   // small deterministic generator, independent of the simulator's thread seeds
@@ -224,6 +301,10 @@ package bz_model_pkg;
           "anomaly_mode": cfg.anomaly_mode = 4'(value);
           "dec_dense_shift": cfg.dec_dense_shift = 5'(value);
           "dec_conv_shift": cfg.dec_conv_shift = 5'(value);
+          "conv_stride": cfg.shape.conv_stride = (value == 2);
+          "conv_filters": cfg.shape.conv_filters = FilterCountWidth'(value - 1);
+          "latents": cfg.shape.latents = LatentCountWidth'(value - 1);
+          "dec_filters": cfg.shape.dec_filters = FilterCountWidth'(value - 1);
           "frames": frames = value;
           default: $error("unknown setting %s", name);
         endcase
@@ -257,6 +338,23 @@ package bz_model_pkg;
       return 8'(cfg.anomaly_mode);
     endfunction
 
+    // SHAPE, low byte first
+    static function bz_byte_queue_t shape_bytes(bz_shape_t shape);
+      bz_byte_queue_t data;
+      data = {8'(16'(shape)), 8'(16'(shape) >> 8)};
+      return data;
+    endfunction
+
+    // 0 in every word that the shape does not read, the decoder's words taken as enabled
+    function void zero_unread(bz_shape_t shape);
+      foreach (words[address]) begin
+        if (!shape_word_read(shape, 1'b1, 0, address)) words[address] = '0;
+      end
+      foreach (dec_words[index]) begin
+        if (!shape_word_read(shape, 1'b1, 1, index)) dec_words[index] = '0;
+      end
+    endfunction
+
     // settings that suit draw()
     static function bz_cfg_t draw_cfg();
       bz_cfg_t cfg = default_cfg();
@@ -282,6 +380,7 @@ package bz_model_pkg;
       cfg.anomaly_mode = {ModeDistance, ModeDistance};
       cfg.dec_dense_shift = DecDenseShiftReset;
       cfg.dec_conv_shift = DecConvShiftReset;
+      cfg.shape = ShapeReset;
       return cfg;
     endfunction
 
@@ -570,6 +669,23 @@ package bz_model_pkg;
     endfunction
   endclass
 
+  // filter and window centre (grid row and column) of dense input n in use; stride 2 pads
+  // by one, so centre (2i, 2j) takes rows and columns 2i-1 to 2i+1
+  function automatic void conv_centre(bz_shape_t shape, int n, output int f, output int row,
+                                      output int col);
+    int step = (n / FilterUnitLanes) % WordsPerFrame;
+    int lane = FilterUnitLanes * (n / (FilterUnitLanes * WordsPerFrame)) + n % FilterUnitLanes;
+    if (shape.conv_stride) begin
+      f   = lane / FilterUnitLanes;
+      row = 2 * step;
+      col = 2 * (lane % FilterUnitLanes);
+    end else begin
+      f   = lane / Stride1FilterLanes;
+      row = 2 * step - 1 + (lane % Stride1FilterLanes) / Stride1Columns;
+      col = lane % Stride1Columns + 1;
+    end
+  endfunction
+
   class bz_encoder_model;
     // full integer encoder, $error when a sum leaves its stated width
     static function bz_enc_result encode(bz_model_params p, bz_cfg_t cfg, bz_model_frame frame);
@@ -597,41 +713,51 @@ package bz_model_pkg;
       if (res.esum_raw >= (longint'(1) << EsumRawWidth)) $error("esum_raw out of range");
       res.esum = clamp(res.esum_raw >>> cfg.esum_shift, 0, 1023);
 
-      // convolution, stride 2, zero padding 1
-      for (int f = 0; f < NumFilters; f++) begin
-        for (int i = 0; i < ConvOutSize; i++) begin
-          for (int j = 0; j < ConvOutSize; j++) begin
-            longint y = p.cb(f);
-            for (int u = 0; u < KernelSize; u++) begin
-              for (int v = 0; v < KernelSize; v++) begin
-                int row = 2 * i - 1 + u;
-                int col = 2 * j - 1 + v;
-                if (row >= 0 && row < GridSize && col >= 0 && col < GridSize) begin
-                  y += p.cw(f, u, v) * grid[row][col];
-                end
-              end
-            end
-            if (y >= (longint'(1) << (ConvAccWidth - 1)) || y < -(longint'(1) << (ConvAccWidth - 1)))
-              $error("conv sum %0d out of range", y);
-            res.conv_sum[16*f+4*i+j] = y;
-            res.h[16*f+4*i+j] = clamp(round_shift((y > 0) ? y : 0, conv_shift), 0, 255);
+      // convolution, every output out of the shape 0
+      foreach (res.h[n]) begin
+        res.conv_sum[n] = 0;
+        res.h[n] = 0;
+      end
+      for (int n = 0; n < DenseInputs; n++) begin
+        int f;
+        int row;
+        int col;
+        longint y;
+        if (!dense_input_used(cfg.shape, n)) continue;
+        conv_centre(cfg.shape, n, f, row, col);
+        y = p.cb(f);
+        for (int u = 0; u < KernelSize; u++) begin
+          for (int v = 0; v < KernelSize; v++) begin
+            int r = row - 1 + u;
+            int c = col - 1 + v;
+            if (r >= 0 && r < GridSize && c >= 0 && c < GridSize) y += p.cw(f, u, v) * grid[r][c];
           end
         end
+        if (y >= (longint'(1) << (ConvAccWidth - 1)) || y < -(longint'(1) << (ConvAccWidth - 1)))
+          $error("conv sum %0d out of range", y);
+        res.conv_sum[n] = y;
+        res.h[n] = clamp(round_shift((y > 0) ? y : 0, conv_shift), 0, 255);
       end
 
-      // dense layer
+      // dense layer, latents from K on 0
       for (int k = 0; k < NumLatents; k++) begin
-        longint z = p.db(k);
-        for (int n = 0; n < DenseInputs; n++) z += p.dw(k, n) * res.h[n];
+        longint z;
+        res.dense_sum[k] = 0;
+        res.latent[k] = 0;
+        if (k >= shape_latents(cfg.shape)) continue;
+        z = p.db(k);
+        for (int n = 0; n < DenseInputs; n++) begin
+          if (dense_input_used(cfg.shape, n)) z += p.dw(k, n) * res.h[n];
+        end
         if (z >= (longint'(1) << (DenseAccWidth - 1)) || z < -(longint'(1) << (DenseAccWidth - 1)))
           $error("dense sum %0d out of range", z);
         res.dense_sum[k] = z;
         res.latent[k] = clamp(round_shift(z, dense_shift), -32, 31);
       end
 
-      // scorer
+      // scorer over the latents in use
       res.score = 0;
-      for (int k = 0; k < NumLatents; k++) begin
+      for (int k = 0; k < shape_latents(cfg.shape); k++) begin
         longint diff = res.latent[k] - p.mean(k);
         res.score += p.iv(k) * diff * diff;
       end
@@ -648,22 +774,26 @@ package bz_model_pkg;
       int dense_shift = int'(cfg.dec_dense_shift);
       int conv_shift = int'(cfg.dec_conv_shift);
 
-      // dense layer
+      // dense layer, groups from D on 0
       for (int n = 0; n < DenseInputs; n++) begin
-        longint s = p.eb(n);
-        for (int k = 0; k < NumLatents; k++) s += p.ew(n, k) * res.latent[k];
+        longint s;
+        res.dec_sum[n] = 0;
+        res.hidden[n]  = 0;
+        if (n / 16 >= shape_dec_filters(cfg.shape)) continue;
+        s = p.eb(n);
+        for (int k = 0; k < shape_latents(cfg.shape); k++) s += p.ew(n, k) * res.latent[k];
         if (s >= (longint'(1) << (DecDenseAccWidth - 1)) ||
             s < -(longint'(1) << (DecDenseAccWidth - 1)))
           $error("decoder dense sum %0d out of range", s);
         res.dec_sum[n] = s;
-        res.hidden[n] = clamp(round_shift((s > 0) ? s : 0, dense_shift), 0, 255);
+        res.hidden[n]  = clamp(round_shift((s > 0) ? s : 0, dense_shift), 0, 255);
       end
 
-      // transposed convolution, each h' spread over its 3x3 footprint
+      // transposed convolution over the filters in use, each h' spread over its footprint
       for (int r = 0; r < GridSize; r++) begin
         for (int c = 0; c < GridSize; c++) sum[r][c] = p.tb();
       end
-      for (int f = 0; f < NumFilters; f++) begin
+      for (int f = 0; f < shape_dec_filters(cfg.shape); f++) begin
         for (int i = 0; i < ConvOutSize; i++) begin
           for (int j = 0; j < ConvOutSize; j++) begin
             for (int u = 0; u < KernelSize; u++) begin
@@ -1225,6 +1355,16 @@ package bz_model_pkg;
       return 1'b0;
     endfunction
 
+    // a working word read by the shape in the chain's configuration, see word_steps()
+    function bit word_read(int store, int address);
+      return shape_word_read(cfg.shape, decoder_enabled(cfg), store, address);
+    endfunction
+
+    // steps of a slot in which the word is read, every step for words read once per slot
+    function bit [WordsPerFrame-1:0] word_steps(int store, int address);
+      return shape_word_steps(cfg.shape, decoder_enabled(cfg), store, address);
+    endfunction
+
     // fast-command byte before lock
     function void prelock_byte();
       count(CntFcPrelock);
@@ -1456,6 +1596,16 @@ package bz_model_pkg;
       if (latency) sticky[StickyLatencyRefused] = 1'b1;
     endfunction
 
+    // SHAPE in the configuration state, refused as a whole past two filters at stride 1
+    function void write_shape(bz_shape_t shape);
+      if (!shape_allowed(shape.conv_stride, shape.conv_filters)) begin
+        refuse(1'b0);
+        sticky[StickyShapeRefused] = 1'b1;
+      end else begin
+        cfg.shape = shape;
+      end
+    endfunction
+
     // counter and flags as read, chain included when attached
     function int counter_value(int index);
       int value = counts[index];
@@ -1531,7 +1681,7 @@ package bz_model_pkg;
           case (address)
             RegSticky0: mask = NumSticky'(data);
             RegSticky1: mask = NumSticky'({data, 8'd0});
-            default: mask = {data[0], 16'd0};
+            default: mask = {data[1:0], 16'd0};
           endcase
           sticky &= ~mask;
           if (chain != null) chain.clear_sticky(mask);
@@ -1557,11 +1707,14 @@ package bz_model_pkg;
             endcase
           end
         end
-        RegPrbsLen, RegPeriodLen, RegParamAddr, RegParamData: staged_low[address] = data;
-        RegPrbsLen + 1, RegPeriodLen + 1, RegParamAddr + 1, RegParamData + 1: begin
-          value   = {data, staged_low.exists(address - 1) ? staged_low[address-1] : 8'h00};
-          setting = (address == RegPrbsLen + 1) || (address == RegPeriodLen + 1);
+        RegPrbsLen, RegPeriodLen, RegParamAddr, RegParamData, RegShape:
+        staged_low[address] = data;
+        RegPrbsLen + 1, RegPeriodLen + 1, RegParamAddr + 1, RegParamData + 1, RegShape + 1: begin
+          value = {data, staged_low.exists(address - 1) ? staged_low[address-1] : 8'h00};
+          setting = (address == RegPrbsLen + 1) || (address == RegPeriodLen + 1) ||
+              (address == RegShape + 1);
           if (setting && cfg.run) refuse(1'b0);
+          else if (address == RegShape + 1) write_shape(bz_shape_t'(value[ShapeWidth-1:0]));
           else if (address == RegPrbsLen + 1) cfg.prbs_len = value;
           else if (address == RegPeriodLen + 1) cfg.period_len = value[11:0];
           else if (address == RegParamAddr + 1) begin
@@ -1609,7 +1762,7 @@ package bz_model_pkg;
       if (address >= RegCounterBase && address < RegCounterBase + 2 * NumCounters)
         return address[0] == 1'b0;
       return address inside {RegPrbsLen, RegPeriodLen, RegParamAddr, RegBadAddr,
-                             RegSnapCrossing, RegSnapPeriod, RegDecBadAddr};
+                             RegSnapCrossing, RegSnapPeriod, RegDecBadAddr, RegShape};
     endfunction
 
     // Whole register value. STATUS bits that depend on timing (locked, pending, throttle,
@@ -1626,7 +1779,7 @@ package bz_model_pkg;
         RegStatus: return {8'd0, dec_swept, decoder_enabled(cfg), 4'd0, cfg.run, 1'b0};
         RegSticky0: return 16'(flags[7:0]);
         RegSticky1: return 16'(flags[15:8]);
-        RegSticky2: return 16'(flags[16]);
+        RegSticky2: return 16'(flags[17:16]);
         RegAnomalyMode: return 16'(cfg.anomaly_mode);
         RegLatency: return cfg.latency;
         RegActShift: return cfg.act_shift;
@@ -1644,6 +1797,7 @@ package bz_model_pkg;
         RegSnapCrossing: return (chain != null) ? chain.snap_crossing : snap_crossing;
         RegSnapPeriod: return (chain != null) ? chain.snap_period : snap_period;
         RegDecBadAddr: return dec_bad_addr;
+        RegShape: return 16'(cfg.shape);
         default: return 16'd0;
       endcase
     endfunction
@@ -1678,6 +1832,20 @@ package bz_model_pkg;
     function void parity_hit(bit decoder);
       if (!decoder) count(CntParityHits);
       else if (decoder_enabled(cfg)) count(CntDecParityHits);
+    endfunction
+
+    // a working word read by the shape, store 0 the encoder's and 1 the decoder's, the
+    // address inside the store (decoder words by index or software address)
+    function bit word_read(int store, int address);
+      return shape_word_read(cfg.shape, decoder_enabled(cfg), store, address);
+    endfunction
+
+    // a use of a working word that fails parity; it counts, flags the slot and is scrubbed
+    // first only when the shape reads the word, which the result tells
+    function bit word_parity_hit(int store, int address);
+      if (!word_read(store, address)) return 1'b0;
+      parity_hit(store != 0);
+      return 1'b1;
     endfunction
   endclass
 

@@ -91,6 +91,12 @@ package bz_tb_pkg;
     return crc;
   endfunction
 
+  // SHAPE register value, stride 1 or 2 and the other fields as counts
+  function automatic logic [15:0] shape_value(int stride, int filters, int latents,
+                                              int dec_filters);
+    return 16'(make_shape(stride, filters, latents, dec_filters));
+  endfunction
+
   `include "bz_tb_cover.svh"
 
   // small deterministic generator, independent of thread order
@@ -1134,11 +1140,11 @@ package bz_tb_pkg;
       value = (count > 1) ? int'({data[1], data[0]}) : int'(data[0]);
     endtask
 
-    // the 17 sticky flags from STICKY0, STICKY1 and STICKY2, read in one transfer
+    // the sticky flags from STICKY0, STICKY1 and STICKY2, read in one transfer
     task automatic read_sticky(output logic [NumSticky-1:0] flags);
       logic [7:0] data[$];
       reg_read(RegSticky0, 4, data);
-      flags = {data[3][0], data[1], data[0]};
+      flags = {data[3][NumSticky-17:0], data[1], data[0]};
     endtask
 
     // every sticky flag against the models, with flags of events the models do not see
@@ -1186,6 +1192,11 @@ package bz_tb_pkg;
       logic [7:0] data[$];
       data = {8'(mode)};
       write_setting(RegAnomalyMode, data);
+    endtask
+
+    // SHAPE in one transfer, low byte first
+    task automatic write_shape(input logic [15:0] shape);
+      write_setting(RegShape, bz_model_params::shape_bytes(bz_shape_t'(shape[ShapeWidth-1:0])));
     endtask
 
     task automatic write_dec_shifts(input logic [4:0] dense_shift, input logic [4:0] conv_shift);

@@ -63,7 +63,17 @@ module tb_top;
       .cfg_copy1  (`BZ_TMR_CFG.g_copy[1].value_q),
       .cfg_copy2  (`BZ_TMR_CFG.g_copy[2].value_q),
       .events     (dut.events),
-      .dec_swept  (dut.dec_ws_status.swept)
+      .dec_swept  (dut.dec_ws_status.swept),
+      .fe_valid   (vif.fe_valid),
+      .fe_first   (vif.fe_first),
+      .unit_stride({
+        dut.u_encoder.u_conv.g_filter[5].u_filter.u_shape.g_copy[0].value_q[3],
+        dut.u_encoder.u_conv.g_filter[4].u_filter.u_shape.g_copy[0].value_q[3],
+        dut.u_encoder.u_conv.g_filter[3].u_filter.u_shape.g_copy[0].value_q[3],
+        dut.u_encoder.u_conv.g_filter[2].u_filter.u_shape.g_copy[0].value_q[3],
+        dut.u_encoder.u_conv.g_filter[1].u_filter.u_shape.g_copy[0].value_q[3],
+        dut.u_encoder.u_conv.g_filter[0].u_filter.u_shape.g_copy[0].value_q[3]
+      })
   );
 
   // golden codewords for deposits
@@ -180,6 +190,27 @@ module tb_top;
     prepare_both();
     env.write_settings(latency);
     env.write_anomaly_mode(mode);
+    env.enter_run();
+    env.start_frames(env.now() + lock_delay);
+    env.wait_until(env.now() + lock_delay + 4);
+  endtask
+
+  // Shape bring-up: random words where the shape reads and 0 elsewhere in both stores,
+  // deposited during reset, then settings, SHAPE and ANOMALY_MODE, and the run state
+  // before the first frame.
+  task automatic bring_up_shape(input int latency, input logic [15:0] shape,
+                                input logic [3:0] mode = 4'h0, input longint lock_delay = 100);
+    bz_shape_t fields;
+    fields = bz_shape_t'(shape[ShapeWidth-1:0]);
+    if (!shape_allowed(fields.conv_stride, fields.conv_filters))
+      $fatal(1, "bring_up_shape: SHAPE %h is refused by the block", shape);
+    env.params.draw_decoder(seed * 7 + 6);
+    env.params.zero_unread(fields);
+    prepare_both();
+    env.write_settings(latency);
+    env.write_shape(shape);
+    env.write_anomaly_mode(mode);
+    if (env.chain.cfg.shape != fields) $fatal(1, "bring_up_shape: SHAPE did not reach the model");
     env.enter_run();
     env.start_frames(env.now() + lock_delay);
     env.wait_until(env.now() + lock_delay + 4);
@@ -322,8 +353,8 @@ module tb_top;
     if (vif.rst_n === 1'b1 && (dut.events.parity_hit === 1'b1 ||
                                dut.events.dec_parity_hit === 1'b1) && parity_events_shown < 10) begin
       parity_events_shown++;
-      $display({"parity event in cycle %0d (lock %0d): encoder %b store %b decoder %b ",
-                "decoder store %b buffer %b readout %b others %b, merged %b%b"}, env.now(),
+      $display("parity event in cycle %0d (lock %0d): encoder %b store %b decoder %b decoder store %b buffer %b readout %b others %b, merged %b%b",
+               env.now(),
                env.lock_cycle, dut.encoder_events.parity_hit, dut.store_events.parity_hit,
                dut.decoder_events.dec_parity_hit, dut.dec_store_events.dec_parity_hit,
                dut.buffer_events.parity_hit, dut.readout_events.parity_hit,
@@ -455,6 +486,14 @@ module tb_top;
   `include "tests/test_dec_stores_same_cycle.svh"
   `include "tests/test_dec_param_upset.svh"
   `include "tests/test_dec_scrub_same_cycle.svh"
+  `include "tests/test_shape_vectors.svh"
+  `include "tests/test_shape_unread_upset.svh"
+  `include "tests/test_shape_stride1_upset.svh"
+  `include "tests/test_shape_copy_upset.svh"
+  `include "tests/test_shape_refused.svh"
+  `include "tests/test_shape_change.svh"
+  `include "tests/test_shape_latency.svh"
+  `include "tests/test_shape_zero_load.svh"
 
   // Each test runs in a process of its own, so that the simulator compiles every test as a
   // coroutine of its own and not all of them as one.
@@ -507,6 +546,14 @@ module tb_top;
   `BZ_TEST("dec_stores_same_cycle", test_dec_stores_same_cycle())
   `BZ_TEST("dec_param_upset", test_dec_param_upset())
   `BZ_TEST("dec_scrub_same_cycle", test_dec_scrub_same_cycle())
+  `BZ_TEST("shape_vectors", test_shape_vectors())
+  `BZ_TEST("shape_unread_upset", test_shape_unread_upset())
+  `BZ_TEST("shape_stride1_upset", test_shape_stride1_upset())
+  `BZ_TEST("shape_copy_upset", test_shape_copy_upset())
+  `BZ_TEST("shape_refused", test_shape_refused())
+  `BZ_TEST("shape_change", test_shape_change())
+  `BZ_TEST("shape_latency", test_shape_latency())
+  `BZ_TEST("shape_zero_load", test_shape_zero_load())
 `undef BZ_TEST
 
   // the parameter load in parts, one process for all parts

@@ -1,4 +1,78 @@
 // latents, rebuilt grids and err of the accuracy frames for scripts/onnx_accuracy.py
+
+// the accuracy frames in another shape with the words of its case set, latents only
+task automatic acc_shape_pass(input string dir, input string name, ref bz_model_frame frames[$]);
+  bz_cfg_t cfg;
+  logic [127:0] seen[int];
+  logic [127:0] capture;
+  string path;
+  int first_slot;
+  int written;
+  int fd;
+
+  if (!env.params.load_hex({dir, "/params_", name, ".hex"}))
+    $fatal(1, "accuracy: params_%s.hex incomplete", name);
+  cfg = bz_model_params::default_cfg();
+  if (bz_model_params::load_settings({dir, "/settings_", name, ".txt"}, cfg) <= 0)
+    $fatal(1, "accuracy: settings_%s.txt unreadable", name);
+  env.forced.delete();
+  env.hard_reset(4);
+  prepare();
+  env.write_setting(RegLatency, bz_model_params::settings_bytes(cfg, 8'd64));
+  env.write_shape(16'(cfg.shape));
+  if (env.chain.cfg.shape != cfg.shape || env.chain.cfg.dense_shift != cfg.dense_shift ||
+      decoder_enabled(env.chain.cfg))
+    $fatal(1, "accuracy: settings of %s did not reach the chain model", name);
+  env.enter_run();
+  env.start_frames(env.now() + 40);
+  env.wait_until(env.now() + 44);
+
+  first_slot = env.slot_number + 8;
+  foreach (frames[n]) begin
+    bz_slot vector;
+    vector = new();
+    vector.frame = 1'b1;
+    vector.fault = FaultNone;
+    for (int c = 0; c < NumChannels; c++) vector.samples[12*c+:12] = frames[n].x[c];
+    env.forced[first_slot+n] = vector;
+  end
+  while (env.now() < env.cycle_of(first_slot + frames.size() + 12, 3)) begin
+    longint relative;
+    @(negedge vif.clk);
+    relative = env.relative(env.now());
+    if (vif.trig_valid === 1'b1 && relative >= 35) begin
+      capture[127-32*int'((relative-35)%4)-:32] = vif.trig_data;
+      if ((relative - 35) % 4 == 3) seen[int'((relative-35)/4)] = capture;
+    end
+  end
+
+  path = {"accuracy_latents_", name, ".txt"};
+  fd = $fopen(path, "w");
+  if (fd == 0) $fatal(1, "accuracy: cannot write %s", path);
+  $fdisplay(fd, "# latents of test_accuracy with SHAPE %h, one frame per line", 16'(cfg.shape));
+  written = 0;
+  foreach (frames[n]) begin
+    int slot = first_slot + n;
+    string line;
+    if (!seen.exists(slot) || seen[slot][127:126] != TrigHeaderData) begin
+      env.error($sformatf("accuracy: %s, no data frame for slot %0d", name, slot));
+      continue;
+    end
+    line = "";
+    for (int k = 0; k < NumLatents; k++) begin
+      logic [5:0] bits;
+      bits = seen[slot][20+6*k+:6];
+      line = {line, $sformatf("%0d ", int'(bits) - (bits[5] ? 64 : 0))};
+    end
+    $fdisplay(fd, "%s", line);
+    written++;
+  end
+  $fclose(fd);
+  $display("accuracy: SHAPE %h, %0d frames of latents written to %s", 16'(cfg.shape), written,
+           path);
+  if (written != frames.size()) env.error($sformatf("accuracy: not every frame of %s written", name));
+endtask
+
 task automatic test_accuracy();
   localparam int unsigned AccuracyFrames = 10_000;
   // the decoder's mode fields, reconstruction for both anomaly bits
@@ -27,8 +101,7 @@ task automatic test_accuracy();
   if (!$value$plusargs("ACCURACY_LATENTS=%s", latent_path)) latent_path = "accuracy_latents.txt";
   if (!$value$plusargs("ACCURACY_DECODER=%s", decoder_path))
     decoder_path = "accuracy_decoder.txt";
-  dir = find_cases_dir();
-  if (dir == "") $fatal(1, "accuracy: case folder not found");
+  dir = cases_dir();
   if (!env.params.load_hex({dir, "/params.hex"})) $fatal(1, "accuracy: params.hex incomplete");
   if (!env.params.load_dec_hex({dir, "/dec_params.hex"}))
     $fatal(1, "accuracy: dec_params.hex incomplete");
@@ -168,5 +241,9 @@ task automatic test_accuracy();
   $display("accuracy: %0d frames of grids and err written to %s", decoder_written, decoder_path);
   if (written != AccuracyFrames || decoder_written != AccuracyFrames)
     env.error("not every frame was written");
-  pass_or_fail(AccuracyFrames, 0);
+
+  // stride 1 with two filters and 16 latents, stride 2 with four filters and eight latents
+  acc_shape_pass(dir, "s1f2k16", frames);
+  acc_shape_pass(dir, "s2f4k8", frames);
+  pass_or_fail(3 * AccuracyFrames, 0);
 endtask

@@ -19,10 +19,15 @@ task automatic campaign_deposit_decoder(input int first = 0, input int count = D
 endtask
 
 // both golden copies deposited during reset, the decoder enabled before the run request,
-// so that the run state waits for the decoder's first round
+// so that the run state waits for the decoder's first round; a shape other than the reset
+// one has 0 in the words it does not read
 task automatic campaign_bring_up_decoder(input int latency, input logic [3:0] mode,
-                                         input bit draw = 1'b1);
+                                         input bit draw = 1'b1,
+                                         input logic [15:0] shape = 16'(ShapeReset));
+  bit shaped;
+  shaped = shape[ShapeWidth-1:0] != ShapeReset;
   if (draw) env.params.draw_decoder(seed * 7 + 6);
+  if (shaped) env.params.zero_unread(bz_shape_t'(shape[ShapeWidth-1:0]));
   vif.rst_n = 1'b0;
   env.wait_cycles(4);
   deposit_golden();
@@ -30,6 +35,7 @@ task automatic campaign_bring_up_decoder(input int latency, input logic [3:0] mo
   env.hard_reset(8);
   env.wait_cycles(ScrubRoundCycles + 100);
   env.write_settings(latency);
+  if (shaped) env.write_shape(shape);
   env.write_anomaly_mode(mode);
   env.enter_run();
   env.start_frames(env.now() + 100);
@@ -145,8 +151,11 @@ logic [63:0] watch_parity[int];
 longint watch_start[int];
 watch_state_e watch_state[int];
 bit address_busy[int];
+bit watch_unread[int];
 int repaired;
 longint largest_repair;
+int unread_repaired;
+longint largest_unread_repair;
 bit traffic_done;
 int campaign_accepts;
 int control_accesses;
@@ -175,7 +184,9 @@ task automatic test_campaign();
   int decoder_store_flop_upsets;
   int decoder_golden_upsets;
   int decoder_words_watched;
+  int unread_watched;
   logic [3:0] mode;
+  logic [15:0] shape;
   campaign_rng = new(seed + 2600);
   campaign_control_rng = new(seed + 2700);
   upsets = 120;
@@ -184,6 +195,8 @@ task automatic test_campaign();
   void'($value$plusargs("UPSETS=%d", upsets));
   void'($value$plusargs("UPSET_GAP_MIN=%d", gap_min));
   void'($value$plusargs("UPSET_GAP_MAX=%d", gap_max));
+  shape = 16'(ShapeReset);
+  void'($value$plusargs("CAMPAIGN_SHAPE=%h", shape));
 
   // target list from the build
   if (UpsetFlops == 0 || UpsetFlopBits == 0 || UpsetMemories == 0 || UpsetMemoryBits == 0)
@@ -234,11 +247,13 @@ task automatic test_campaign();
   // the decoder takes part in every anomaly bit of some seeds and in one of others
   mode[1:0] = 2'(1 + campaign_rng.below(3));
   mode[3:2] = 2'(campaign_rng.below(4));
-  $display("campaign: ANOMALY_MODE %h", mode);
+  $display("campaign: ANOMALY_MODE %h, SHAPE %h", mode, shape);
 
   watchdog_limit = 200_000 + longint'(upsets) * longint'(gap_max + 20);
   env.ro_rx.ready_percent = 70;
-  campaign_bring_up_decoder(64, mode);
+  campaign_bring_up_decoder(64, mode, 1'b1, shape);
+  if (env.chain.cfg.shape != bz_shape_t'(shape[ShapeWidth-1:0]))
+    $fatal(1, "campaign: SHAPE %h did not reach the model", shape);
   env.upset_mode = 1'b1;
   env.trig_rx.crc_judged = 1'b1;
   env.ro_rx.crc_judged = 1'b1;
@@ -301,8 +316,11 @@ task automatic test_campaign();
   decoder_store_flop_upsets = 0;
   decoder_golden_upsets = 0;
   decoder_words_watched = 0;
+  unread_watched = 0;
   repaired = 0;
   largest_repair = 0;
+  unread_repaired = 0;
+  largest_unread_repair = 0;
 
   // repair watch of upset parameter words
   fork
@@ -341,6 +359,10 @@ task automatic test_campaign();
                 now_value[1] === watch_parity[address]) begin
               repaired++;
               if (waited > largest_repair) largest_repair = waited;
+              if (watch_unread[address]) begin
+                unread_repaired++;
+                if (waited > largest_unread_repair) largest_unread_repair = waited;
+              end
               if (waited > ScrubRoundCycles)
                 env.error($sformatf("%s word %0d repaired after %0d cycles",
                                     watch_working[address] ? "working" : "golden", address,
@@ -432,6 +454,9 @@ task automatic test_campaign();
         watch_value[address] = 64'(golden_code);
       end
       watch_working[address] = in_flop;
+      // a word the shape does not read is never checked at use, so only the sweep repairs it
+      watch_unread[address] = !env.chain.word_read(address >= DecParamSpaceBase, address);
+      if (watch_unread[address]) unread_watched++;
       watch_state[address] = WatchArming;
       address_busy[address] = 1'b1;
       watched++;
@@ -493,11 +518,15 @@ task automatic test_campaign();
            decoder_upsets, decoder_store_flop_upsets + decoder_golden_upsets,
            decoder_store_flop_upsets, decoder_golden_upsets);
   $display("campaign: %0d decoder words upset and watched for repair", decoder_words_watched);
+  $display("campaign: %0d upset words not read by the shape, %0d repaired, largest repair %0d cycles",
+           unread_watched, unread_repaired, largest_unread_repair);
   $display("campaign: %0d accepts, %0d slow-control accesses (%0d decoder readbacks), %0d escapes",
            campaign_accepts, control_accesses, decoder_readbacks, env.escapes);
   if (flop_upsets + memory_upsets != upsets) env.error("not every upset was applied");
   if (upsets >= 200 && (decoder_upsets == 0 || decoder_golden_upsets == 0))
     env.error("no upset landed in the decoder or in the decoder's golden copy");
+  if (upsets >= 200 && shape[ShapeWidth-1:0] != ShapeReset && unread_watched == 0)
+    env.error("no upset landed in a word that the shape does not read");
   if (env.trig_rx.crc_failures != 0)
     env.error($sformatf("%0d trigger frames fail crc-8", env.trig_rx.crc_failures));
   pass_or_fail(upsets * gap_min / 4, campaign_accepts / 2);

@@ -150,8 +150,7 @@ task automatic test_dec_vectors();
   int window;
   watchdog_limit = 900_000;
   env.ro_rx.ready_percent = 100;
-  dv_dir = find_cases_dir();
-  if (dv_dir == "") $fatal(1, "dec_vectors: case folder not found");
+  dv_dir = cases_dir();
   if (!env.params.load_hex({dv_dir, "/params.hex"})) $fatal(1, "dec_vectors: params.hex incomplete");
   if (!env.params.load_dec_hex({dv_dir, "/dec_params.hex"}))
     $fatal(1, "dec_vectors: dec_params.hex incomplete");

@@ -24,8 +24,7 @@ task automatic test_vectors();
   longint last_cycle;
 
   watchdog_limit = 400_000;
-  dir = find_cases_dir();
-  if (dir == "") $fatal(1, "vectors: case folder not found");
+  dir = cases_dir();
   if (!env.params.load_hex({dir, "/params.hex"})) $fatal(1, "vectors: params.hex incomplete");
   frame_count = load_frames({dir, "/frames.hex"}, frames);
   if (frame_count < 200) $fatal(1, "vectors: %0d frames in frames.hex", frame_count);

@@ -81,11 +81,10 @@ module tb_model;
     bz_model_frame frames[$];
     bz_case_expect cases[$];
     frame_vector_t raws[$];
-    string dir = find_cases_dir();
+    string dir = cases_dir();
     int frame_count;
     int compared = 0;
 
-    if (dir == "") $fatal(1, "case folder not found");
     if (!params.load_hex({dir, "/params.hex"})) $fatal(1, "params.hex incomplete");
     frame_count = bz_model_params::load_settings({dir, "/settings", suffix, ".txt"}, cfg);
     if (load_frames({dir, "/frames.hex"}, frames) != frame_count) $fatal(1, "frames.hex count");
@@ -245,7 +244,7 @@ module tb_model;
     bit [7:0] expected_reset[bit [7:0]];
     expected_reset = '{
         8'h00: 8'hB2,
-        8'h01: 8'h02,
+        8'h01: 8'h03,
         8'h02: 8'h00,
         8'h03: 8'h00,
         8'h08: 8'd64,
@@ -264,7 +263,9 @@ module tb_model;
         8'h13: 8'd8,
         8'h4C: 8'h00,
         8'h50: 8'h00,
-        8'h51: 8'h00
+        8'h51: 8'h00,
+        8'h52: 8'hFF,
+        8'h53: 8'h07
     };
     foreach (expected_reset[address]) begin
       regs.i2c_write(address, none);
@@ -410,12 +411,11 @@ module tb_model;
     bz_cfg_t cfg = bz_model_params::default_cfg();
     bz_model_frame frames[$];
     bz_dec_expect cases[$];
-    string dir = find_cases_dir();
+    string dir = cases_dir();
     int frame_count;
     int compared = 0;
     string set = (suffix == "_full") ? "" : suffix;
 
-    if (dir == "") $fatal(1, "case folder not found");
     if (!params.load_hex({dir, "/params.hex"})) $fatal(1, "params.hex incomplete");
     if (!params.load_dec_hex({dir, "/", words})) $fatal(1, "%s incomplete", words);
     frame_count = bz_model_params::load_settings({dir, "/settings", set, ".txt"}, cfg);
@@ -460,7 +460,7 @@ module tb_model;
     bz_model_params params = new();
     bz_cfg_t cfg = bz_model_params::draw_cfg();
     bz_model_frame frames[$];
-    string dir = find_cases_dir();
+    string dir = cases_dir();
     int hidden_clamped = 0;
     int grid_clamped = 0;
     int recon_set[NumThresholds] = '{0, 0};
@@ -487,6 +487,293 @@ module tb_model;
     check(params.copy().dec_words == params.dec_words, "copy() takes the decoder words");
   endtask
 
+  // a shape set against NumPy: latents, score, distance bits, esum, grid, err and the
+  // anomaly bits of every mode, with random step-0 dense words at stride 1
+  task automatic check_shape_vectors(string name);
+    bz_model_params params = new();
+    bz_cfg_t cfg = bz_model_params::default_cfg();
+    bz_model_frame frames[$];
+    bz_case_expect cases[$];
+    bz_dec_expect dec_cases[$];
+    string dir = cases_dir();
+    int frame_count;
+    int compared = 0;
+
+    if (!params.load_hex({dir, "/params_", name, ".hex"})) $fatal(1, "params_%s.hex", name);
+    if (!params.load_dec_hex({dir, "/dec_params_", name, ".hex"}))
+      $fatal(1, "dec_params_%s.hex", name);
+    frame_count = bz_model_params::load_settings({dir, "/settings_", name, ".txt"}, cfg);
+    if (load_frames({dir, "/frames_", name, ".hex"}, frames) != frame_count ||
+        load_expected({dir, "/expected_", name, ".txt"}, cases) != frame_count ||
+        load_dec_expected({dir, "/expected_dec_", name, ".txt"}, dec_cases) != frame_count)
+      $fatal(1, "shape set %s does not match its frame count %0d", name, frame_count);
+    if (frame_count < 100) $fatal(1, "shape set %s has %0d frames", name, frame_count);
+    check(cfg.shape != ShapeReset && decoder_enabled(cfg), {"shape and mode of set ", name});
+
+    foreach (frames[n]) begin
+      bz_enc_result res = bz_encoder_model::encode(params, cfg, frames[n]);
+      trig_frame_t frame;
+      bit [NumThresholds-1:0] anomaly;
+      @(posedge clk);
+      for (int k = 0; k < NumLatents; k++)
+      check(res.latent[k] == cases[n].latent[k], $sformatf(
+            "%s frame %0d latent %0d: %0d expected %0d", name, n, k, res.latent[k],
+            cases[n].latent[k]));
+      check(res.score == cases[n].score, $sformatf(
+            "%s frame %0d score %0d expected %0d", name, n, res.score, cases[n].score));
+      check(res.distance == cases[n].anomaly, $sformatf("%s frame %0d distance bits", name, n));
+      check(res.esum == cases[n].esum, $sformatf("%s frame %0d esum", name, n));
+      frame = bz_trig_builder::data_frame(8'(n), res.distance, res.latent_bits(), 10'(res.esum),
+                                          1'b0, 1'b0);
+      check(frame == cases[n].frame, $sformatf("%s frame %0d trigger frame", name, n));
+      for (int c = 0; c < NumChannels; c++)
+      check(res.recon_grid[c] == dec_cases[n].grid[c], $sformatf(
+            "%s frame %0d x' %0d: %0d expected %0d", name, n, c, res.recon_grid[c],
+            dec_cases[n].grid[c]));
+      check(res.err == dec_cases[n].err, $sformatf(
+            "%s frame %0d err %0d expected %0d", name, n, res.err, dec_cases[n].err));
+      for (int t = 0; t < NumThresholds; t++)
+        anomaly[t] = dec_cases[n].anomaly[cfg.anomaly_mode[t]][t];
+      check(res.anomaly == anomaly, $sformatf(
+            "%s frame %0d anomaly %b expected %b", name, n, res.anomaly, anomaly));
+      if (!cfg.shape.conv_stride) begin
+        for (int c = 0; c < NumChannels; c++)
+          check(res.a[c] > 0, $sformatf("%s frame %0d activation %0d is 0", name, n, c));
+      end
+      compared++;
+    end
+    check(compared == frame_count, "every shape vector compared");
+    $display("shape vectors compared in %s (SHAPE %h): %0d", name, 16'(cfg.shape), compared);
+  endtask
+
+  // capture that passes the sample through: PED 0, GAIN 1, ZS 0, SCALE 1 and ACT_SHIFT 4
+  function automatic bz_model_params plain_capture();
+    bz_model_params params = new();
+    for (int c = 0; c < NumChannels; c++) params.words[ParamGainBase+c] = 16'd256;
+    params.words[ParamScaleAddr] = 16'd1;
+    return params;
+  endfunction
+
+  function automatic bz_model_frame flat_frame(int value);
+    bz_model_frame frame = new();
+    foreach (frame.x[c]) frame.x[c] = sample_t'(value);
+    return frame;
+  endfunction
+
+  // Stride 1 by hand. Every activation 80, filter 0 all +1, bias 0 and shift 3 give 90 at
+  // every centre; step 0 (lane 6 would read rows -1 to 1 and give 60) is 0.
+  task automatic check_stride1_geometry();
+    bz_model_params params = plain_capture();
+    bz_cfg_t cfg = bz_model_params::default_cfg();
+    bz_model_frame frame = new();
+    bz_enc_result res;
+    int outputs;
+    cfg.act_shift = 5'd4;
+    cfg.conv_shift = 5'd3;
+    cfg.dense_shift = 5'd7;
+    cfg.shape = make_shape(1, 1, 16, 8);
+    for (int i = 0; i < 9; i++) params.words[ParamConvWeightBase+i] = 16'd1;
+    for (int n = 0; n < DenseInputs; n++) params.words[ParamDenseWeightBase+n] = 16'd1;
+    res = bz_encoder_model::encode(params, cfg, flat_frame(80));
+    outputs = 0;
+    foreach (res.h[n]) begin
+      int lane = 4 * (n / 16) + n % 4;
+      int step = (n / 4) % 4;
+      bit used = step != 0 && lane < 12;
+      check(res.a[n%64] == 80, "activation 80");
+      check(res.h[n] == (used ? 90 : 0), $sformatf("stride 1: h[%0d] is %0d", n, res.h[n]));
+      outputs += int'(res.h[n] != 0);
+    end
+    check(outputs == 36, $sformatf("stride 1, one filter: %0d outputs, 36 expected", outputs));
+    check(res.h[18] == 0, "step 0 lane 6 forced to 0");
+    check(res.latent[0] == 25, $sformatf("latent 0 of 36 x 90: %0d", res.latent[0]));
+
+    // an upset of +64 in the step-0 word DW[0][18] changes nothing
+    params.words[ParamDenseWeightBase+18] = 16'd65;
+    res = bz_encoder_model::encode(params, cfg, flat_frame(80));
+    check(res.latent[0] == 25, "step-0 dense word not used");
+    check(!shape_word_read(cfg.shape, 1'b0, 0, ParamDenseWeightBase + 18),
+          "step-0 dense word not read");
+    check(shape_word_read(cfg.shape, 1'b0, 0, ParamDenseWeightBase + 22) &&
+            shape_word_steps(cfg.shape, 1'b0, 0, ParamDenseWeightBase + 22) == 4'b0010,
+          "DW[0][22] read in step 1");
+
+    // Distinct activations 8r + c + 1, filter 0 the centre tap and filter 1 twice the
+    // centre tap, shift 0: lane l of step q holds A at row 2q - 1 + (l mod 12) div 6 and
+    // column l mod 6 + 1, times 1 for l < 12 and 2 for 12 <= l < 24.
+    cfg.shape = make_shape(1, 2, 16, 8);
+    cfg.conv_shift = 5'd0;
+    for (int i = 0; i < 18; i++) params.words[ParamConvWeightBase+i] = 16'd0;
+    params.words[ParamConvWeightBase+4] = 16'd1;
+    params.words[ParamConvWeightBase+9+4] = 16'd2;
+    for (int c = 0; c < NumChannels; c++) frame.x[c] = sample_t'(c + 1);
+    res = bz_encoder_model::encode(params, cfg, frame);
+    for (int n = 0; n < DenseInputs; n++) begin
+      int lane = 4 * (n / 16) + n % 4;
+      int step = (n / 4) % 4;
+      longint expected = 0;
+      if (step != 0 && lane < 24) begin
+        int row = 2 * step - 1 + (lane % 12) / 6;
+        int col = lane % 6 + 1;
+        expected = (1 + lane / 12) * (GridSize * row + col + 1);
+      end
+      check(res.h[n] == expected, $sformatf(
+            "stride 1 geometry: h[%0d] is %0d, expected %0d", n, res.h[n], expected));
+    end
+    check(res.h[16*3+4*1+0] == 2 * 10, "filter 1 centre (1, 1) at g = 3, step 1");
+    check(res.h[16*2+4*3+3] == 55, "filter 0 centre (6, 6) at g = 2, step 3, p = 3");
+
+    // stride 2 with two filters keeps the padded windows of filters 0 and 1 only
+    cfg.shape = make_shape(2, 2, 16, 8);
+    res = bz_encoder_model::encode(params, cfg, frame);
+    for (int n = 0; n < DenseInputs; n++) begin
+      int f = n / 16;
+      int i = (n / 4) % 4;
+      int j = n % 4;
+      longint expected = (f < 2) ? (f + 1) * (GridSize * 2 * i + 2 * j + 1) : 0;
+      check(res.h[n] == expected, $sformatf("stride 2 two filters: h[%0d] is %0d", n, res.h[n]));
+    end
+  endtask
+
+  // latents from K on, decoder filters from D on, and words the shape does not read
+  task automatic check_shape_masking();
+    bz_model_params params = new();
+    bz_model_params noisy;
+    bz_cfg_t cfg = bz_model_params::draw_cfg();
+    bz_model_frame frames[$];
+    bz_model_rng rng = new(31);
+    string dir = cases_dir();
+    int unread;
+    params.draw(11);
+    params.draw_decoder(12);
+    void'(load_frames({dir, "/frames.hex"}, frames));
+    cfg.anomaly_mode = 4'h5;
+    cfg.shape = make_shape(2, 5, 6, 3);
+    for (int k = 6; k < NumLatents; k++) params.words[ParamDenseBiasBase+k] = 16'h4000;
+
+    // unread words of both stores filled at random, the result is the same
+    noisy = params.copy();
+    unread = 0;
+    foreach (noisy.words[address]) begin
+      if (!shape_word_read(cfg.shape, 1'b1, 0, address)) begin
+        noisy.words[address] = 16'(rng.next());
+        unread++;
+      end
+    end
+    foreach (noisy.dec_words[index]) begin
+      if (!shape_word_read(cfg.shape, 1'b1, 1, index)) begin
+        noisy.dec_words[index] = 16'(rng.next());
+        unread++;
+      end
+    end
+    // 3 x 9 + 3 conv words, 10 x 128 + 6 x 48 dense weights, 3 x 10 DB/MEAN/IV, and in the
+    // decoder 80 x 16 + 48 x 10 EW, 80 EB and 5 x 9 TW
+    check(unread == 30 + 1280 + 288 + 30 + 1280 + 480 + 80 + 45, $sformatf(
+          "unread words of shape F 5, K 6, D 3: %0d", unread));
+    for (int n = 0; n < 40; n++) begin
+      bz_enc_result res = bz_encoder_model::encode(params, cfg, frames[n]);
+      bz_enc_result other = bz_encoder_model::encode(noisy, cfg, frames[n]);
+      longint score = 0;
+      @(posedge clk);
+      for (int k = 0; k < NumLatents; k++) begin
+        if (k >= 6) check(res.latent[k] == 0, $sformatf("frame %0d latent %0d is 0", n, k));
+        else score += params.iv(k) * (res.latent[k] - params.mean(k)) ** 2;
+      end
+      check(res.score == score, $sformatf("frame %0d score over six latents", n));
+      for (int i = 48; i < DenseInputs; i++) check(res.hidden[i] == 0, "h' of filters from D on");
+      for (int i = 80; i < DenseInputs; i++) check(res.h[i] == 0, "h of filters from F on");
+      check(res.latent_bits() == other.latent_bits() && res.score == other.score &&
+              res.recon_grid == other.recon_grid && res.err == other.err &&
+              res.anomaly == other.anomaly, $sformatf("frame %0d depends on an unread word", n));
+    end
+  endtask
+
+  // words read by a shape, the parity hits they count and the SHAPE register
+  task automatic check_shape_registers();
+    bz_model_params store = new();
+    bz_reg_model regs = new(store);
+    bit [7:0] data[$];
+    bit [7:0] none[$];
+    bz_shape_t shape;
+
+    regs.i2c_write(RegShape, none);
+    regs.i2c_read(2, data);
+    check({data[1], data[0]} == 16'h07FF, $sformatf("SHAPE reset %h%h", data[1], data[0]));
+    check(make_shape(2, 8, 16, 8) == ShapeReset, "make_shape of the reset shape");
+
+    // legal shapes are taken at the high byte, bits 15:11 read 0
+    regs.i2c_write(RegShape, '{8'h21, 8'hFA});
+    check(regs.cfg.shape == 11'h221, $sformatf("SHAPE %h after 0xFA21", regs.cfg.shape));
+    regs.i2c_write(RegShape, none);
+    regs.i2c_read(2, data);
+    check({data[1], data[0]} == 16'h0221, "SHAPE reads 11 bits");
+    regs.i2c_write(RegShape, '{8'h71});
+    check(regs.cfg.shape == 11'h221, "low byte alone stages");
+
+    // stride 1 with three to eight filters refused in the configuration state
+    for (int filters = 3; filters <= 8; filters++) begin
+      shape = make_shape(1, filters, 4, 2);
+      regs.i2c_write(RegShape, {8'(16'(shape)), 8'(16'(shape) >> 8)});
+      check(regs.cfg.shape == 11'h221, $sformatf("stride 1, %0d filters refused", filters));
+      check(regs.counts[CntRefusedWrites] == filters - 2, "refusal counted once");
+    end
+    check(regs.sticky[StickyRefused] && regs.sticky[StickyShapeRefused] &&
+            !regs.sticky[StickyLatencyRefused], "REFUSED and SHAPE_REFUSED");
+    regs.i2c_write(RegSticky2, none);
+    regs.i2c_read(1, data);
+    check(data[0] == 8'h02, $sformatf("STICKY2 %h with SHAPE_REFUSED", data[0]));
+    regs.i2c_write(RegSticky2, '{8'h02});
+    check(!regs.sticky[StickyShapeRefused] && regs.sticky[StickyRefused], "SHAPE_REFUSED cleared");
+    regs.i2c_write(RegShape, {8'(16'(make_shape(1, 2, 16, 8))), 8'h07});
+    check(regs.cfg.shape == make_shape(1, 2, 16, 8), "stride 1 with two filters taken");
+    check(regs.counts[CntRefusedWrites] == 6, "legal shape not counted");
+
+    // in the run state every SHAPE write is refused with REFUSED alone
+    regs.i2c_write(RegSticky1, '{8'h04});
+    regs.i2c_write(RegCtrl, '{8'h01});
+    regs.enter_run();
+    regs.i2c_write(RegShape, '{8'hFF, 8'h07});
+    regs.i2c_write(RegShape, '{8'h02, 8'h00});
+    check(regs.cfg.shape == make_shape(1, 2, 16, 8) && regs.counts[CntRefusedWrites] == 8 &&
+            regs.sticky[StickyRefused] && !regs.sticky[StickyShapeRefused],
+          "SHAPE writes in the run state");
+    regs.i2c_write(RegCtrl, '{8'h00});
+
+    // a parity hit counts only in a word the shape reads, the decoder's only while enabled
+    regs.i2c_write(RegCtrl, '{8'h02});
+    check(!regs.word_parity_hit(0, ParamConvWeightBase + 9 * 2), "CW of filter 2 at stride 1");
+    check(regs.word_parity_hit(0, ParamConvWeightBase + 9 * 1 + 8), "CW of filter 1");
+    check(regs.word_parity_hit(0, ParamDenseWeightBase + 5), "DW[0][5], lane 1 of step 1");
+    check(!regs.word_parity_hit(0, ParamDenseWeightBase + 2), "step-0 DW at stride 1");
+    check(regs.word_parity_hit(0, ParamDenseWeightBase + 128 * 15 + 16 * 5 + 4 * 3 + 3),
+          "DW[15][95], lane 23 of step 3");
+    check(!regs.word_parity_hit(0, ParamDenseWeightBase + 16 * 6 + 4), "DW[0][100], lane 24");
+    check(regs.word_parity_hit(0, ParamPedestalBase + 63) && regs.word_parity_hit(0, 2372),
+          "capture words and THR always read");
+    check(!regs.word_parity_hit(1, DecWeightBase), "decoder words while disabled");
+    check(regs.counts[CntParityHits] == 5, $sformatf(
+          "PARITY_HITS %0d from words read", regs.counts[CntParityHits]));
+    regs.i2c_write(RegAnomalyMode, '{8'h01});
+    shape = make_shape(2, 3, 5, 2);
+    regs.i2c_write(RegShape, {8'(16'(shape)), 8'(16'(shape) >> 8)});
+    check(regs.word_parity_hit(1, DecParamSpaceBase + 16 * 31 + 4), "EW[31][4]");
+    check(!regs.word_parity_hit(1, 16 * 31 + 5), "EW[31][5] past K");
+    check(!regs.word_parity_hit(1, 16 * 32), "EW[32][0] past D");
+    check(regs.word_parity_hit(1, DecBiasBase + 31) && !regs.word_parity_hit(1, DecBiasBase + 32),
+          "EB of groups 0 and 1 only");
+    check(regs.word_parity_hit(1, DecConvWeightBase + 17) &&
+            !regs.word_parity_hit(1, DecConvWeightBase + 18), "TW of filters 0 and 1 only");
+    check(regs.word_parity_hit(1, DecParamWords - 1), "RTHR always read");
+    check(!regs.word_parity_hit(0, ParamMeanBase + 5) && regs.word_parity_hit(0, ParamInvVarBase + 4),
+          "MEAN[5] past K, IV[4] read");
+    check(regs.counts[CntDecParityHits] == 4 && regs.counts[CntParityHits] == 6, $sformatf(
+          "DEC_PARITY_HITS %0d, PARITY_HITS %0d", regs.counts[CntDecParityHits],
+          regs.counts[CntParityHits]));
+    check(shape_word_steps(regs.cfg.shape, 1'b1, 0, ParamDenseWeightBase + 128 * 4 + 16 * 2 + 13)
+            == 4'b1000 && shape_word_steps(regs.cfg.shape, 1'b1, 0, ParamConvBiasBase + 2) == 4'hF,
+          "steps of DW[4][45] and CB[2] at stride 2");
+  endtask
+
   // accepts through the chain: no data while L > s, then the raw values of slot s - L
   task automatic check_records();
     bz_model_params params = new();
@@ -495,7 +782,7 @@ module tb_model;
     frame_vector_t raws[$];
     bz_slot_in in;
     bz_ro_record rec;
-    string dir = find_cases_dir();
+    string dir = cases_dir();
     longint cycle;
     void'(params.load_hex({dir, "/params.hex"}));
     void'(load_frames({dir, "/frames.hex"}, frames));
@@ -560,9 +847,17 @@ module tb_model;
     check_decoder_vectors("_odd", "dec_params.hex");
     check_decoder_vectors("_full", "dec_params_full.hex");
     check_drawn_decoder();
+    check_shape_vectors("s1f2k16");
+    check_shape_vectors("s1f1");
+    check_shape_vectors("s2f4k8");
+    check_shape_vectors("k1");
+    check_stride1_geometry();
+    check_shape_masking();
+    check_shape_registers();
     check_chain();
     check_readout();
-    if (errors != 0 || checks < 3 * MinFrames * 22 + 4 * MinFrames * (16 + 64 + 3) + 16 * 38)
+    if (errors != 0 || checks < 3 * MinFrames * 22 + 4 * MinFrames * (16 + 64 + 3) + 16 * 38 +
+                                4 * 160 * (16 + 64 + 6) + 2 * 160 * 64 + 3 * 128 + 40 * 100)
       $fatal(1, "%0d errors in %0d checks", errors, checks);
     $display("TEST PASSED model: %0d checks", checks);
     $finish;
