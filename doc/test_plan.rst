@@ -417,6 +417,75 @@ DEC_GOLDEN_* counts of injected golden errors are the reads that found them.
      - ``cov_golden_corrected_both_stores``, ``cov_golden_uncorrectable_both_stores``,
        ``register_write.name.sticky2``
 
+Layer shape
+-----------
+
+The shape tests bring the block up with ``bring_up_shape``, which loads both stores with
+random values in the words that the shape reads and 0 in every other word, as the load
+procedure requires. Frames, rebuilt grids, counters and flags are compared with the
+models, which take SHAPE from the register model. The field values in the run state are
+sampled from the vote of the register file's settings copies, and the stride-1 selects
+from the stride bit of each filter unit's ``u_shape`` copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - SHAPE and VERSION after reset, legal shapes read back with bits 15:11 at 0,
+       stride 1 with three to eight filters refused in the configuration state (SHAPE
+       kept, REFUSED_WRITES once, REFUSED and SHAPE_REFUSED, each cleared by writing 1),
+       every SHAPE write in the run state refused with REFUSED alone
+     - ``unit-model``, ``top-shape_refused``
+     - ``refused_write.reason.shape_filters``, ``refused_write.reason.shape_in_run``,
+       ``register_write.name.shape``, ``register_read.name.shape``,
+       ``cov_shape_refused``
+   * - Trigger word 0 at 32 cycles and no frame lost over 2,000 slots in each of six
+       shapes (the reset shape, stride 1 with two filters and 16 latents, stride 1 with
+       one filter, stride 2 with four filters and eight latents, one latent, and four
+       decoder filters at stride 1 with the decoder enabled), with short runs that bring
+       every field value into the run state
+     - ``top-shape_latency``
+     - ``shape_run.stride.one``, ``shape_run.stride.two``,
+       ``shape_run.filters_stride2.field[0..7]``,
+       ``shape_run.filters_stride1.field[0..1]``, ``shape_run.latents.field[0..15]``,
+       ``shape_run.dec_filters.field[0..7]``
+   * - Stride-1 convolution in filter units 0 to 5, every output of step 0 forced to 0
+     - ``top-shape_vectors``, ``top-shape_latency``, ``top-shape_change``
+     - ``cov_conv_unit0_stride1``, ``cov_conv_unit1_stride1``,
+       ``cov_conv_unit2_stride1``, ``cov_conv_unit3_stride1``,
+       ``cov_conv_unit4_stride1``, ``cov_conv_unit5_stride1``,
+       ``cov_conv_step0_stride1``
+   * - Trigger frames, rebuilt grids and err equal to NumPy in four shapes: stride 1 with
+       two filters and 16 latents, stride 1 with one filter, stride 2 with four filters
+       and eight latents, and one latent
+     - ``top-shape_vectors``
+     - ``shape_run.stride.one``
+   * - Shape changed between two runs under traffic: slots in flight in the
+       configuration state suspect, every frame and rebuilt grid equal to the model,
+       frames in order at 32 cycles
+     - ``top-shape_change``
+     - ``shape_run.stride.two``
+   * - Reduced shape loaded with 0 in every unread word of both stores: over 20,000
+       cycles GOLDEN_*, DEC_GOLDEN_*, PARITY_HITS, DEC_PARITY_HITS, BAD_ADDR and
+       DEC_BAD_ADDR show the injected golden and working-word faults only
+     - ``top-shape_zero_load``
+     - ``cov_run_decoder_enabled``
+   * - Upset of a word that the shape does not read: no flag, no parity hit, repaired
+       by the sweep within one round
+     - ``top-shape_unread_upset``
+     - none
+   * - Upset of a filter-0 or filter-1 word at stride 1, read by units 1 to 5: every
+       frame that read it suspect, parity hit and priority scrub at its own address
+     - ``top-shape_stride1_upset``
+     - ``trigger_frame.suspect.set``
+   * - One copy of each ``u_shape`` setting copy upset under traffic: outvoted, frames
+       unchanged, TMR_CORRECTED once per flip
+     - ``top-shape_copy_upset``
+     - none
+
 Resets and upsets
 -----------------
 

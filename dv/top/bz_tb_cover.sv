@@ -15,7 +15,10 @@ module bz_tb_cover
     input bz_cfg_t       cfg_copy1,
     input bz_cfg_t       cfg_copy2,
     input bz_events_t    events,
-    input logic          dec_swept
+    input logic          dec_swept,
+    input logic          fe_valid,
+    input logic          fe_first,
+    input logic    [5:0] unit_stride
 );
 
   logic cfg_copies_differ;
@@ -103,5 +106,59 @@ module bz_tb_cover
   // readout backpressure on a word waiting for transfer
   cov_readout_word_held :
   cover property (@(posedge clk) disable iff (!rst_n) ro_valid && !ro_ready ##1 ro_valid);
+
+  // SHAPE fields in the run state, by field value (count minus one), from the vote of the
+  // register file's copies
+  bz_cfg_t cfg_voted;
+  logic [3:0] filters_stride2;
+  logic [3:0] filters_stride1;
+
+  assign cfg_voted = bz_cfg_t'((cfg_copy0 & cfg_copy1) | (cfg_copy1 & cfg_copy2) |
+                               (cfg_copy0 & cfg_copy2));
+  assign filters_stride2 = cfg_voted.shape.conv_stride ? {1'b0, cfg_voted.shape.conv_filters} :
+      4'd15;
+  assign filters_stride1 = cfg_voted.shape.conv_stride ? 4'd15 :
+      {1'b0, cfg_voted.shape.conv_filters};
+
+  covergroup shape_run @(posedge clk iff (rst_n && run_state));
+    stride: coverpoint cfg_voted.shape.conv_stride {
+      bins one = {1'b0};
+      bins two = {1'b1};
+    }
+    filters_stride2: coverpoint filters_stride2 {bins field[] = {[0 : 7]};}
+    filters_stride1: coverpoint filters_stride1 {bins field[] = {[0 : 1]};}
+    latents: coverpoint cfg_voted.shape.latents {bins field[] = {[0 : 15]};}
+    dec_filters: coverpoint cfg_voted.shape.dec_filters {bins field[] = {[0 : 7]};}
+  endgroup
+
+  shape_run u_shape_run = new();
+
+  // a SHAPE write refused for its value
+  cov_shape_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) events.shape_refused);
+
+  // the stride copy of each stride-1 filter unit reading stride 1 while frame words arrive
+  // in the run state, and the word of step 0
+  cov_conv_unit0_stride1 :
+  cover property (@(posedge clk) disable iff (!rst_n) run_state && fe_valid && !unit_stride[0]);
+
+  cov_conv_unit1_stride1 :
+  cover property (@(posedge clk) disable iff (!rst_n) run_state && fe_valid && !unit_stride[1]);
+
+  cov_conv_unit2_stride1 :
+  cover property (@(posedge clk) disable iff (!rst_n) run_state && fe_valid && !unit_stride[2]);
+
+  cov_conv_unit3_stride1 :
+  cover property (@(posedge clk) disable iff (!rst_n) run_state && fe_valid && !unit_stride[3]);
+
+  cov_conv_unit4_stride1 :
+  cover property (@(posedge clk) disable iff (!rst_n) run_state && fe_valid && !unit_stride[4]);
+
+  cov_conv_unit5_stride1 :
+  cover property (@(posedge clk) disable iff (!rst_n) run_state && fe_valid && !unit_stride[5]);
+
+  cov_conv_step0_stride1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      run_state && fe_valid && fe_first && unit_stride == 6'b000000);
 
 endmodule

@@ -28,7 +28,8 @@ typedef enum int {
   RegisterSticky2      = 23,
   RegisterDecDense     = 24,
   RegisterDecConv      = 25,
-  RegisterDecBadAddr   = 26
+  RegisterDecBadAddr   = 26,
+  RegisterShape        = 27
 } register_e;
 
 typedef enum int {
@@ -41,7 +42,9 @@ typedef enum int {
   RefusedLoadOutOfRange   = 6,
   RefusedDecSettingInRun  = 7,
   RefusedDecLoadInRun     = 8,
-  RefusedLoadAboveDecoder = 9
+  RefusedLoadAboveDecoder = 9,
+  RefusedShapeFilters     = 10,
+  RefusedShapeInRun       = 11
 } refusal_e;
 
 // how the two scores of a frame came out, with both fields of ANOMALY_MODE in one mode
@@ -233,6 +236,7 @@ class bz_cover;
       bins dec_dense_shift = {RegisterDecDense};
       bins dec_conv_shift = {RegisterDecConv};
       bins dec_bad_addr = {RegisterDecBadAddr};
+      bins shape = {RegisterShape};
     }
   endgroup
 
@@ -260,6 +264,7 @@ class bz_cover;
       bins sticky2 = {RegisterSticky2};
       bins dec_dense_shift = {RegisterDecDense};
       bins dec_conv_shift = {RegisterDecConv};
+      bins shape = {RegisterShape};
     }
     read_only: coverpoint read_only {bins ignored = {1};}
   endgroup
@@ -276,6 +281,8 @@ class bz_cover;
       bins decoder_setting_in_run = {RefusedDecSettingInRun};
       bins decoder_load_in_run = {RefusedDecLoadInRun};
       bins load_above_decoder = {RefusedLoadAboveDecoder};
+      bins shape_filters = {RefusedShapeFilters};
+      bins shape_in_run = {RefusedShapeInRun};
     }
   endgroup
 
@@ -502,6 +509,7 @@ class bz_cover;
       RegDecDenseShift: return RegisterDecDense;
       RegDecConvShift: return RegisterDecConv;
       RegDecBadAddr, RegDecBadAddr + 1: return RegisterDecBadAddr;
+      RegShape, RegShape + 1: return RegisterShape;
       default: return RegisterUnmapped;
     endcase
   endfunction
@@ -509,7 +517,7 @@ class bz_cover;
   function bit wide_register(input register_e name);
     return name inside {RegisterPrbsLen, RegisterPeriodLen, RegisterParamAddr, RegisterParamData,
                         RegisterBadAddr, RegisterSnapCrossing, RegisterSnapPeriod,
-                        RegisterCounter, RegisterDecBadAddr};
+                        RegisterCounter, RegisterDecBadAddr, RegisterShape};
   endfunction
 
   function logic [7:0] next_pointer(input logic [7:0] address);
@@ -554,6 +562,10 @@ class bz_cover;
           RegisterPrbsLen, RegisterPeriodLen: if (run) refused(RefusedWideSettingInRun);
           RegisterAnomalyMode, RegisterDecDense, RegisterDecConv:
           if (run) refused(RefusedDecSettingInRun);
+          RegisterShape: begin
+            if (run) refused(RefusedShapeInRun);
+            else if (!shape_allowed(low[3], low[2:0])) refused(RefusedShapeFilters);
+          end
           RegisterParamAddr: param_address = int'({data[i][4:0], low});
           RegisterParamData: begin
             if (run && param_address >= DecParamSpaceBase) refused(RefusedDecLoadInRun);
