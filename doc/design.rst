@@ -302,6 +302,28 @@ counted as a parity hit. The copies are reloaded on every edge, so an upset affe
 one row of one slot only. The parity of a selected weight is taken through the same
 copy and reported with the address of the row in use.
 
+Each slice keeps a ``bz_tmr_reg`` ``u_shape`` of CONV_STRIDE, CONV_FILTERS and LATENTS.
+A slice whose latent k is at or above K loads 0 into its output register, after the
+rounding and saturation, so its bias and weights never reach the latents. The slice
+checks a weight only where the convolution delivers an output in the current step:
+lane l with l div 4 < F at stride 2, and lane l < 12F in steps 1 to 3 at stride 1
+(lanes 24 to 31 never). The other lanes multiply an input of 0. Their weight parity
+errors and row select copies are masked before the suspect bit, the report and the
+parity-hit event, and a slice not in use masks all of them and its bias as well. The
+product, sum, accumulator and output registers keep their parity check in every slice
+and every shape.
+
+Scorer
+------
+
+``bz_scorer`` has five stages, each with its ``bz_par_reg`` and its triplicated valid
+and suspect bits: distance to the mean, square, weighting by the inverse variance, sum
+and threshold compare. The scorer keeps a ``bz_tmr_reg`` ``u_shape`` of LATENTS. The
+distance of a latent at or above K is loaded as 0, so that latent adds nothing to the
+sum whatever its MEAN and IV words hold, and the parity errors of those words are
+masked before the suspect bit, the report and the event. The thresholds are checked
+in every shape. The stages and their cycles are the same in every shape.
+
 Decoder dense layer
 -------------------
 
@@ -327,6 +349,16 @@ Register                        Loaded with                                   Cy
 Each register is loaded at the end of the cycle in the table, so row i of h' is on
 ``hidden_o`` in cycle 18+i. The latents are held for the four rows, and their parity
 is checked in every row that reads them.
+
+The layer shape reaches each group through its ``bz_tmr_reg`` ``u_shape``, a copy of the
+LATENTS and DEC_FILTERS fields of SHAPE. The copy masks the parity errors of the
+weights EW[n][k] with k >= K, which multiply a latent of 0, so such a weight sets no
+suspect bit, makes no report and raises no event. The group drives ``used_o`` while its
+filter is below D. For a group out of use, ``bz_dec_dense`` forces the four values to 0
+behind ``u_hidden_reg`` and drops the group's suspect bit, parity report and parity
+event, so that no word or register of the group reaches h' or a flag, whatever its
+weights, biases and registers hold. The group's triplicated registers still report
+their mismatches. Group 0 is always in use and gives the row and valid of ``hidden_o``.
 
 The weight row is selected as in the encoder's dense layer. A group predicts the next
 row from the row in use and loads it into four one-hot select registers
@@ -386,6 +418,10 @@ Cycle   Stage
 28      ``rsp_o`` and ``err_q``
 ======  ===================================================================
 
+Every layer shape runs on this table. Dense groups and transposed-convolution filters
+past DEC_FILTERS give 0 in the same cycles as the others, as described in `Decoder dense
+layer`_ and `Decoder transposed convolution`_.
+
 Step i holds rows 2i-1, 2i and 2i+1. One of them is complete in step 0, two in steps 1
 and 2, and all three in step 3. The error stage squares all 24 differences of a step and
 sets those of incomplete rows to zero, so every step is the same sum. Step 0 clears the
@@ -393,17 +429,30 @@ accumulator, the slot's suspect bit is carried beside it in a ``bz_tmr_reg``, an
 parity is checked whenever it is read. The RTHR words are checked in cycle 27.
 
 Word q of a slot arrives in cycle 2+q, and its rows 2q and 2q+1 are taken by the error
-stage in cycles 21+q and 22+q (rows 6 and 7 both in cycle 24). The activation delay is a
-chain of 19 ``bz_par_reg`` word stages that shift in every cycle and a half stage that
-keeps the odd row one cycle longer, so its outputs are the three rows of the grid step of
-the same cycle. It takes 2,613 flops, against 2,649 for five slot entries written in turn
-with their pointer. Each stage forms its parity again from its input, so an upset seen in
-one stage would leave the next with good parity. Every word therefore carries a flag in
-the parity groups of its data, set once any stage that the word has passed fails parity.
-The flag and the parity of the last stage mark the slot suspect when the rows are used,
-and the error stage raises the parity-hit event of such a use from a ``bz_tmr_reg`` one
-cycle later, so no path runs from the activation delay's parity to the event merge.
-The half stage's copy of row 7 is never used.
+stage in cycles 21+q and 22+q (rows 6 and 7 both in cycle 24). The activation delay holds
+20 word entries (``g_entry[e]``), each of two ``bz_par_reg`` rows (``g_row[r].u_row``)
+with one parity bit per 32 bits, and the entry pointer ``u_write_entry``, a
+``bz_tmr_reg`` that counts from 0 to 19 and wraps, one step in every cycle. A valid word
+is written into the entry of the pointer, and the other entries are not loaded. The
+three rows of grid step i are read one cycle early into the output registers
+``g_out[r].u_out_reg``, so that the error stage takes them from flops: rows 2i and 2i+1
+from the second entry after the pointer, written 18 cycles earlier, and row 2i-1 from
+the first entry after it, written 19 cycles earlier and overwritten at the end of that
+cycle. The reads are fixed offsets from the one pointer, so no read pointer is kept and
+gaps between slots need no care. The delay takes 2,859 flops (2,560 in the entries, 80
+entry parity bits, 204 in the output registers and 15 in the pointer), and only the
+entry written and the output registers are loaded in a cycle.
+Five slot entries written in turn would need a read select that depends on the slot
+phase as well as on the write pointer, because a slot is read while the fourth and the
+fifth slot after it are written.
+
+Parity is formed when a row is written and checked when it is read. The verdict of the
+read travels with the row in its output register, whose own parity is checked at the
+output, and ``error_o`` flags each of the three rows on its own. A flagged row marks the
+slot suspect only where the error stage uses it, and the error stage raises the
+parity-hit event of such a use from a ``bz_tmr_reg`` one cycle later, so no path runs
+from the activation delay's parity to the event merge. The pointer's mismatch reaches
+``events_o.tmr_mismatch`` through ``tmr_mismatch_o``.
 
 The units register their own parity reports, and ``bz_decoder`` merges them into its
 ``bz_tmr_reg`` ``u_hit``, one per cycle, the dense layer first, then the transposed
@@ -466,6 +515,12 @@ carry, the next one, and the bias is checked in the sums cycle. The unit reports
 first failing weight ahead of the bias from its ``bz_tmr_reg`` ``u_param_hit``, one
 cycle after the use.
 
+Each filter holds a ``bz_tmr_reg`` copy of DEC_FILTERS (``u_shape``). A filter at or
+past D passes 0 to the column slices behind its product registers and masks the parity
+of its weights and product registers, so TW of that filter and its products reach
+neither a pixel nor a flag. Its values of h' are 0 already from the dense layer. TB is
+used in every shape.
+
 Local copies of settings and selects
 ------------------------------------
 
@@ -486,9 +541,47 @@ cycle late. Settings change only outside the run state, where the frames in flig
 are suspect. An upset in one flop of a copy is outvoted and repaired at the next
 edge like that of any other triplicated register, and it raises ``tmr_mismatch``.
 
-The convolution's line buffer is cleared after row 3 and in cycles without
-activations, so that row 0 reads its zero padding from it and no row select sits in
-front of the 288 multipliers. Its parity is checked on every row.
+The decoder's layer shape is copied into every unit that it gates. Each dense group
+``u_decoder.u_dense.g_group[f].u_group`` holds a ``bz_tmr_reg`` ``u_shape`` of
+{LATENTS, DEC_FILTERS}, which masks its weight errors to the latents in use and tells
+``bz_dec_dense`` whether the group is in use. Each transposed-convolution filter
+``u_decoder.u_tconv.g_filter[f].u_filter`` holds a ``bz_tmr_reg`` ``u_shape`` of
+DEC_FILTERS, which gates its partial sums and parity errors. Both load
+``cfg_i.shape`` in every cycle.
+
+Each dense slice ``u_encoder.u_dense.g_latent[k].u_latent`` holds a ``bz_tmr_reg``
+``u_shape`` of {CONV_STRIDE, CONV_FILTERS, LATENTS}, which forces the latent to 0 when
+k >= K and masks the slice's weight, bias and select errors to the lanes and steps in
+use. The scorer holds one ``bz_tmr_reg`` ``u_encoder.u_scorer.u_shape`` of LATENTS,
+which zeroes the distances of the latents not in use and masks their MEAN and IV
+errors. Both load ``cfg_i.shape`` in every cycle.
+
+Every filter unit of the convolution, ``u_encoder.u_conv.g_filter[u].u_filter``, holds
+a ``bz_tmr_reg`` ``u_shape`` of {CONV_STRIDE, CONV_FILTERS}, loaded from ``cfg_i.shape``
+in every cycle. It drives the unit's window select, its weight and bias select and the
+forcing of its outputs to 0, and it masks the parity errors of the words that the unit
+does not read.
+
+The convolution's line buffer holds both grid rows of the previous word, so the window
+of step q spans grid rows 2q-2 to 2q+1. It is cleared after row 3 and in cycles without
+activations, so that row 0 reads its zero padding from it at stride 2. Its parity is
+checked on every row. Each multiplier input of units 0 to 5 has a 2:1 select between
+its stride-2 and its stride-1 window position, both fixed by the lane. At stride 1,
+units 1 to 5 read the weights and bias of filter u div 3 in place of their own through
+a second 2:1 select, so units 1 and 2 read filter 0 and units 3 to 5 filter 1. These
+words stay in the banks of units 0 and 1 and reach the other units through ports of
+``bz_conv_filter``, together with their parity errors. Units 6 and 7 have no stride-1
+lane and no select. The selects add one 2:1 level in front of the multipliers, and
+every output leaves in the same cycle as before.
+
+A unit reports a parity error only for a word that it reads in the step, which is one
+of its own words while its filter is in use, or at stride 1 a word of filter 0 or 1 in
+steps 1 to 3. ``bz_conv`` gathers the errors of all units at the address of each word,
+so a filter-0 word that fails parity in unit 2 is reported at its own address. The
+outputs of a unit not in use, and at stride 1 every output of step 0, are set to 0 in
+front of ``u_out_reg``. The rows of the products, sums and requantization stages come
+from the side-band registers of ``bz_conv``. The product, sum and output registers of a
+unit not in use still flag the slot when they fail parity.
 
 Trigger framer
 --------------
@@ -587,6 +680,14 @@ its own readbacks in order, so an older answer never overwrites a newer one, whi
 store answers first. The run state is entered with the mode that the same cycle's
 write leaves, so that an ANOMALY_MODE write in the cycle that the stores go idle still
 waits for DEC_SWEPT.
+
+SHAPE is the field ``shape`` of ``u_cfg`` and is written like the other wide settings,
+from the staged low byte and the high byte. A high byte that would give stride 1 with
+more than two filters (``shape_allowed`` false) leaves ``u_cfg`` unchanged and raises
+``refused_write`` and ``shape_refused`` in the register file's events together, so the
+refusal counts once. In the run state every SHAPE write is refused as a setting and
+raises ``refused_write`` alone. ``bz_seu_mgr`` sets SHAPE_REFUSED (sticky bit 17) from
+``shape_refused``, which has no counter of its own.
 
 Access points
 -------------

@@ -203,3 +203,47 @@ recomputed and held.
        register.
      - ``top-dec_stores_same_cycle`` (corrections and uncorrectable words in both
        stores in the same cycle, every counter and both logs against the model)
+
+The layer-shape plan was reviewed in the same way. The stride-1 lane formula for
+every filter, row, column and step, the dense index map, the selects in front of the
+multipliers, the multipliers per step, the accumulator widths, the latency, the
+refusal rule and a shape change between two runs were worked through and held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Stride 1, one filter, every activation 80, filter-0 weights all +1, bias 0,
+       shift 3. In step 0, lane 6 reads grid rows -1, 0 and 1 and requantizes to 60.
+       The dense layer multiplies it by the weight at index 18, a step-0 word that
+       the shape does not read and whose parity is not checked, so an upset of +64 in
+       that word moves latent 0 by 15 LSB without a flag, and an unloaded word
+       corrupts every frame.
+     - high
+     - At stride 1 every convolution output of step 0 is forced to 0 after
+       requantization, by each filter unit's own copy of the stride and the slot
+       phase, and steps join filters, lanes and latents among the things that give 0
+       when not in use.
+     - ``top-shape_vectors`` (stride-1 sets with non-zero activations everywhere and
+       random non-zero step-0 dense words, every output equal to NumPy),
+       ``top-shape_unread_upset`` (step-0 dense word upset, every frame equal to the
+       model and unflagged), ``unit-model`` (the case above), ``unit-conv``
+   * - S2
+     - LATENTS 8 with only the trained network loaded. The sweep still reads the
+       1,048 encoder words that the shape does not read, about 670 of them decode as
+       uncorrectable in every round, GOLDEN_UNCORRECTABLE saturates, BAD_ADDR is
+       overwritten every few cycles and write-backs spend the round's budget. The
+       decoder's store behaves the same with DEC_FILTERS below 8.
+     - medium
+     - The load procedure requires every word of an enabled store to be loaded
+       whatever the shape, with 0 in the words that the shape does not read. No RTL
+       change.
+     - ``top-shape_zero_load`` (reduced shape loaded with zeros in the unread words
+       of both stores, counters, flags, BAD_ADDR and DEC_BAD_ADDR see only the
+       injected faults); every shape test loads every word

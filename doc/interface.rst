@@ -691,10 +691,10 @@ Settings (ANOMALY_MODE, LATENCY to PERIOD_LEN, DEC_DENSE_SHIFT, DEC_CONV_SHIFT a
 SHAPE) can be written only in the configuration state. A write in the run state is
 refused, counted in REFUSED_WRITES and sets the REFUSED flag. A LATENCY write outside
 32 to 250 is refused in every state, counted in REFUSED_WRITES, and sets both REFUSED
-and LATENCY_REFUSED. A SHAPE write with CONV_STRIDE 0 and CONV_FILTERS above 1 is
-refused as a whole in every state: SHAPE keeps its value, REFUSED_WRITES counts it
-once and both REFUSED and SHAPE_REFUSED are set. A SHAPE write in the run state sets
-REFUSED alone, whatever its value.
+and LATENCY_REFUSED. A SHAPE write in the configuration state with CONV_STRIDE 0 and
+CONV_FILTERS above 1 is refused as a whole: SHAPE keeps its value, REFUSED_WRITES
+counts it once and both REFUSED and SHAPE_REFUSED are set. A SHAPE write in the run
+state is refused like any setting and sets REFUSED alone, whatever its value.
 
 =======  ==============  ======  =======  ==============================================
 Address  Name            Access  Reset    Contents
@@ -854,7 +854,7 @@ Bit  Flag                     Set by
 15   DEC_GOLDEN_UNCORRECT.    DEC_GOLDEN_UNCORRECTABLE events
 16   DEC_PARITY               DEC_PARITY_HITS events
 17   SHAPE_REFUSED            a SHAPE write with stride 1 and more than
-                              two filters
+                              two filters in the configuration state
 ===  =======================  ==========================================
 
 Errors
@@ -890,7 +890,7 @@ buffer or derandomizer double error   sent as read, trailer bit 31 or 30,
 refused load or setting               no change, REFUSED_WRITES, REFUSED
 LATENCY outside 32 to 250             no change, REFUSED_WRITES, REFUSED, LATENCY_REFUSED
 SHAPE with stride 1 and over two      no change, REFUSED_WRITES, REFUSED, SHAPE_REFUSED
-filters
+filters in the configuration state
 parity hit in a word the shape does   none, the word is not checked
 not read
 full derandomizer                     accept dropped, empty record, DROPPED_ACCEPTS, DROP
