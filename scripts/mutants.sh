@@ -2,7 +2,8 @@
 # Mutation testing on one-line RTL faults.
 #   scripts/mutants.sh draw COUNT SEED [KIND]   appends COUNT new rows to the table, half in control
 #                                              units, or all of one KIND (control or datapath);
-#                                              DRAW_CONTROL and DRAW_DATAPATH narrow the files
+#                                              DRAW_CONTROL and DRAW_DATAPATH narrow the files,
+#                                              DRAW_SINCE=REV the lines to those added since REV
 #   scripts/mutants.sh run [ID ...]             applies each row to a copy of the tree and runs its test
 #   scripts/mutants.sh verdict RESULTS          closing check over the output of run
 #   scripts/mutants.sh count RESULTS            the same, leaving survivors to judge
@@ -70,12 +71,38 @@ synthesized() {
   ' "$@"
 }
 
+# lines that git diff marks as added since a revision, as file:line, every line of a file
+# the revision does not hold
+added_since() {
+  local rev=$1 file
+  shift
+  for file in "$@"; do
+    if git cat-file -e "$rev:$file" 2> /dev/null; then
+      git diff -U0 "$rev" -- "$file" | awk -v file="$file" '
+        /^@@ / {
+          split($3, added, ",")
+          first = substr(added[1], 2) + 0
+          lines = (added[2] == "") ? 1 : added[2] + 0
+          for (n = first; n < first + lines; n++) print file ":" n
+        }'
+    else
+      awk '{ print FILENAME ":" FNR }' "$file"
+    fi
+  done
+}
+
 candidates() {
   # lines of logic only: no comments, declarations or assertions
   synthesized $1 |
     grep -E " == | != | && | \|\| | 1'b[01]| \+ 1\b| - 1\b|!\(| < | > | & | \| " |
     grep -v -E ':[0-9]+:\s*//|assert|assume|cover|property|disable iff|\|->|\|=>|##|\$past|\$rose|\$fell|\$stable|localparam|parameter|\$display|\$error|\$fatal' |
-    grep -v -E ':[0-9]+:\s*(logic|input|output|typedef|function|int)\b'
+    grep -v -E ':[0-9]+:\s*(logic|input|output|typedef|function|int)\b' |
+    if [ -n "${DRAW_SINCE:-}" ]; then
+      awk 'NR == FNR { keep[$0] = 1; next }
+        { split($0, part, ":"); if ((part[1] ":" part[2]) in keep) print }' <(added_since "$DRAW_SINCE" $1) -
+    else
+      cat
+    fi
 }
 
 # highest row number ever used, counting rows that left the table
@@ -86,17 +113,23 @@ last_number() {
 draw() {
   local count=$1 seed=$2 only=${3:-} half=$(( $1 / 2 ))
   local control datapath
+  # an unknown revision would leave nothing to draw from
+  if [ -n "${DRAW_SINCE:-}" ] && ! git rev-parse -q --verify "$DRAW_SINCE^{commit}" > /dev/null; then
+    echo "DRAW_SINCE: no commit $DRAW_SINCE" >&2
+    return 1
+  fi
   control=$(ls ${DRAW_CONTROL:-rtl/timing/*.sv rtl/framer/*.sv rtl/store/*.sv rtl/buffer/*.sv rtl/readout/*.sv rtl/slowctrl/*.sv rtl/common/bz_tmr_reg.sv rtl/common/bz_secded_dec.sv})
   datapath=$(ls ${DRAW_DATAPATH:-rtl/encoder/*.sv rtl/decoder/*.sv})
   mkdir -p "$(dirname "$table")"
   [ -f "$table" ] || printf 'id\tkind\tfile\tline\told\tnew\ttest\n' > "$table"
   for kind in control datapath; do
-    local files n next
+    local files n next before
     if [ "$kind" = control ]; then files=$control; n=$half; else files=$datapath; n=$(( count - half )); fi
     if [ -n "$only" ]; then
       [ "$kind" = "$only" ] && n=$count || n=0
     fi
     next=$(( $(last_number) + 1 ))
+    before=$(wc -l < "$table")
     # a line that is already a row, or left the table, is not drawn again
     candidates "$files" |
       awk -F'\t' 'NR == FNR { if (FNR > 1) taken[$3 "\t" $5] = 1; next }
@@ -119,6 +152,10 @@ draw() {
         "$(sed -e 's/^\s*//' <<< "$text")" "$(sed -e 's/^\s*//' <<< "$new")" "$(test_of "$file")" >> "$table"
       next=$(( next + 1 ))
     done
+    if [ $(( $(wc -l < "$table") - before )) -lt "$n" ]; then
+      echo "$kind: fewer candidate lines than the $n rows asked for" >&2
+      return 1
+    fi
   done
 }
 

@@ -281,6 +281,57 @@ module tb_dec_dense;
     end
   end
 
+  // upsets of one copy of a triplicated register of a group
+  typedef enum {
+    CopyShape,
+    CopyInCtl,
+    CopyProductCtl,
+    CopyPartialCtl,
+    CopySumCtl,
+    CopyShift,
+    CopyOutCtl,
+    CopyHit,
+    CopyParityEvent,
+    CopyWeightSelect,
+    CopyBiasSelect
+  } copy_e;
+  localparam int unsigned CopyTargets = 11;
+
+  event copy_flip_now;
+  copy_e copy_target = CopyShape;
+  int copy_group = 0;
+  int copy_index = 0;
+  int copy_bit = 0;
+  bit copy_upset = 1'b0;
+  int unsigned tmr_events = 0;
+
+  `define DEC_COPY_FLIP(f, c, register) \
+    `DEC_GROUP(f).register.g_copy[c].value_q[ \
+        copy_bit % $bits(`DEC_GROUP(f).register.g_copy[c].value_q)] ^= 1'b1
+
+  for (genvar f = 0; f < NumFilters; f++) begin : g_copy_probe
+    for (genvar c = 0; c < 3; c++) begin : g_copy
+      always @(copy_flip_now) begin
+        if (copy_group == f && copy_index == c) begin
+          case (copy_target)
+            CopyShape:        `DEC_COPY_FLIP(f, c, u_shape);
+            CopyInCtl:        `DEC_COPY_FLIP(f, c, u_in_ctl);
+            CopyProductCtl:   `DEC_COPY_FLIP(f, c, u_product_ctl);
+            CopyPartialCtl:   `DEC_COPY_FLIP(f, c, u_partial_ctl);
+            CopySumCtl:       `DEC_COPY_FLIP(f, c, u_sum_ctl);
+            CopyShift:        `DEC_COPY_FLIP(f, c, u_shift);
+            CopyOutCtl:       `DEC_COPY_FLIP(f, c, u_out_ctl);
+            CopyHit:          `DEC_COPY_FLIP(f, c, u_hit);
+            CopyParityEvent:  `DEC_COPY_FLIP(f, c, u_parity_event);
+            CopyWeightSelect: `DEC_COPY_FLIP(f, c, u_weight_bank.u_select);
+            CopyBiasSelect:   `DEC_COPY_FLIP(f, c, u_bias_bank.u_select);
+            default:          ;
+          endcase
+        end
+      end
+    end
+  end
+
   // one slot: latents for one cycle, then three cycles without, and an optional upset
   // of one register while the slot passes through it
   task automatic send_slot(input latents_t z, input flip_e flip = FlipNone, input int row = 0,
@@ -416,7 +467,9 @@ module tb_dec_dense;
     if (rst_n == '1) begin
       if (param_hit.valid) hits_seen.push_back('{cycle: cycle, addr: int'(param_hit.addr)});
       if (events.parity_hit) parity_events++;
-      check(!events.tmr_mismatch, "tmr mismatch without an upset of a triplicated register");
+      check(copy_upset || !events.tmr_mismatch,
+            "tmr mismatch without an upset of a triplicated register");
+      if (events.tmr_mismatch) tmr_events++;
       others = events;
       others.parity_hit = 1'b0;
       others.tmr_mismatch = 1'b0;
@@ -789,6 +842,42 @@ module tb_dec_dense;
       end
       $display("shapes: %0d slots, %0d upsets of unused groups", shape_slots, unused_flips);
       check(shape_slots == 216 && unused_flips == 60, "shape cases not all run");
+    end
+
+    // One copy of a triplicated register is upset while two slots pass. The vote keeps the
+    // value, so rows, suspect bits and reports are unchanged, and the copy is reloaded at
+    // the next edge, so exactly one cycle shows the mismatch.
+    begin
+      for (int trial = 0; trial < 3 * CopyTargets; trial++) begin
+        int unsigned target;
+        copy_target = copy_e'(trial % CopyTargets);
+        copy_group = $urandom_range(NumFilters - 1);
+        copy_index = $urandom_range(2);
+        copy_bit = $urandom_range(4095);
+        events_before = tmr_events;
+        copy_upset = 1'b1;
+        target = cycle + 1 + $urandom_range(7);
+        fork
+          begin
+            while (cycle + 1 < target) @(negedge clk);
+            @(posedge clk);
+            #0.5;
+            ->copy_flip_now;
+          end
+        join_none
+        send_slot(random_latents());
+        send_slot(random_latents());
+        drain();
+        copy_upset = 1'b0;
+        check(tmr_events == events_before + 1, $sformatf(
+              "%s copy %0d of group %0d upset: %0d mismatch cycles",
+              copy_target.name(),
+              copy_index,
+              copy_group,
+              tmr_events - events_before
+              ));
+      end
+      expect_no_hits("copy upsets");
     end
 
     // the cases the sections above aim at did occur

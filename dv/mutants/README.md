@@ -21,6 +21,11 @@ assertions and simulation models of `rtl/`, and a fault there leaves the shipped
 design unchanged. M09 was drawn before this rule and stays in the table with its
 waiver. A line that is already a row, or that left the table, is not drawn again.
 
+A draw takes candidate lines from whole files. `DRAW_CONTROL` and `DRAW_DATAPATH` name
+the files of each kind, and `DRAW_SINCE` set to a git revision keeps only the lines that
+`git diff -U0` against that revision marks as added, so that a draw can cover the lines
+of one change. A file that the revision does not hold counts as added whole.
+
 ## Draws
 
 | Rows | Seed | Note |
@@ -30,6 +35,8 @@ waiver. A line that is already a row, or that left the table, is not drawn again
 | M32 | 3 | one control row in place of M03 (`draw 1 3 control`) |
 | M33, M34 | 4 | two datapath rows in place of M21 and M29 (`draw 2 4 datapath`) |
 | M35 to M44 | 5 | the decoder and the units it changed: control rows in `rtl/store` and the register file and SEU manager, datapath rows in `rtl/decoder` and `bz_encoder.sv` (`draw 10 5` with `DRAW_CONTROL` and `DRAW_DATAPATH` naming those files) |
+| M45 to M54 | 6 | lines added by the layer-shape change (`draw 10 6` with `DRAW_SINCE=efab936`). `DRAW_CONTROL` names the register file, the SEU manager and `bz_conv_filter.sv`, whose shape copy, selects and output forcing are control logic, because the first two hold only four candidate lines. All five control rows fell in `bz_conv_filter.sv`, two of them (M45, M46) on its product loops. `DRAW_DATAPATH` names the other files of `rtl/encoder` and `rtl/decoder` that the change touched, without `bz_dec_act_delay.sv` |
+| M55, M56 | 7 | two datapath rows in place of M34 and M44 (`draw 2 7 datapath` with the files and revision of seed 6) |
 
 ## Rows that leave the table
 
@@ -46,3 +53,5 @@ highest number in `table.tsv` and `removed.tsv`, so a number is never reused.
 | M03 | its line, the enable of the serializer output register, went when that register became triplicated; the same text now stands only on the CRC register's enable, another fault |
 | M21 | its line moved to `bz_dense_latent.sv` when the dense layer was split into one slice per latent |
 | M29 | its line went when the dense layer was split into one slice per latent |
+| M44 | its line went when the activation delay became a ring of entries written and read by pointer, so no stage flag is left |
+| M34 | its line went when the weight check was narrowed to the lanes that the shape reads, and the line now tests `row_errors_used`, which is another fault |
