@@ -541,21 +541,6 @@ cycle late. Settings change only outside the run state, where the frames in flig
 are suspect. An upset in one flop of a copy is outvoted and repaired at the next
 edge like that of any other triplicated register, and it raises ``tmr_mismatch``.
 
-The decoder's layer shape is copied into every unit that it gates. Each dense group
-``u_decoder.u_dense.g_group[f].u_group`` holds a ``bz_tmr_reg`` ``u_shape`` of
-{LATENTS, DEC_FILTERS}, which masks its weight errors to the latents in use and tells
-``bz_dec_dense`` whether the group is in use. Each transposed-convolution filter
-``u_decoder.u_tconv.g_filter[f].u_filter`` holds a ``bz_tmr_reg`` ``u_shape`` of
-DEC_FILTERS, which gates its partial sums and parity errors. Both load
-``cfg_i.shape`` in every cycle.
-
-Each dense slice ``u_encoder.u_dense.g_latent[k].u_latent`` holds a ``bz_tmr_reg``
-``u_shape`` of {CONV_STRIDE, CONV_FILTERS, LATENTS}, which forces the latent to 0 when
-k >= K and masks the slice's weight, bias and select errors to the lanes and steps in
-use. The scorer holds one ``bz_tmr_reg`` ``u_encoder.u_scorer.u_shape`` of LATENTS,
-which zeroes the distances of the latents not in use and masks their MEAN and IV
-errors. Both load ``cfg_i.shape`` in every cycle.
-
 Every filter unit of the convolution, ``u_encoder.u_conv.g_filter[u].u_filter``, holds
 a ``bz_tmr_reg`` ``u_shape`` of {CONV_STRIDE, CONV_FILTERS}, loaded from ``cfg_i.shape``
 in every cycle. It drives the unit's window select, its weight and bias select and the
@@ -582,6 +567,21 @@ outputs of a unit not in use, and at stride 1 every output of step 0, are set to
 front of ``u_out_reg``. The rows of the products, sums and requantization stages come
 from the side-band registers of ``bz_conv``. The product, sum and output registers of a
 unit not in use still flag the slot when they fail parity.
+
+Each dense slice ``u_encoder.u_dense.g_latent[k].u_latent`` holds a ``bz_tmr_reg``
+``u_shape`` of {CONV_STRIDE, CONV_FILTERS, LATENTS}, which forces the latent to 0 when
+k >= K and masks the slice's weight, bias and select errors to the lanes and steps in
+use. The scorer holds one ``bz_tmr_reg`` ``u_encoder.u_scorer.u_shape`` of LATENTS,
+which zeroes the distances of the latents not in use and masks their MEAN and IV
+errors. Both load ``cfg_i.shape`` in every cycle.
+
+The decoder's layer shape is copied into every unit that it gates. Each dense group
+``u_decoder.u_dense.g_group[f].u_group`` holds a ``bz_tmr_reg`` ``u_shape`` of
+{LATENTS, DEC_FILTERS}, which masks its weight errors to the latents in use and tells
+``bz_dec_dense`` whether the group is in use. Each transposed-convolution filter
+``u_decoder.u_tconv.g_filter[f].u_filter`` holds a ``bz_tmr_reg`` ``u_shape`` of
+DEC_FILTERS, which gates its partial sums and parity errors. Both load
+``cfg_i.shape`` in every cycle.
 
 Trigger framer
 --------------

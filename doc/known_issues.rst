@@ -14,52 +14,54 @@ Targets and sign-off
    * - Item
      - Figure and state
    * - Timing of the whole design not shown after placement
-     - ``make pnr`` routes the latency buffer, the scorer and one slice each of
-       capture, convolution and dense layer with positive setup and hold slack at
-       both corners. The full design, about 600,000 cells, has not been placed, so
-       the wires between units and between the 16 dense slices are timed only
-       without wires by ``make synth`` (+5.50 ns setup before placement, -0.55 ns
-       hold before the clock tree).
+     - ``make pnr`` routes single blocks and slices with positive setup and hold slack
+       at both corners. The full design, 1,107,379 cells of which 21 are SRAM macros
+       (``make synth``), has not been placed, so the wires between units and between
+       the 16 dense slices are timed only without wires by ``make synth`` (+5.50 ns
+       setup before placement, -0.55 ns hold before the clock tree).
    * - Drivers over the fanout limit and thin hold margin in the layouts
-     - Every block of ``make pnr`` routes without a slew or capacitance violation, but
-       drivers remain over the platform's fanout limit of 8: one in the capture
-       lane, 3 in the latency buffer (the clock root buffer with 16 loads and two
-       repair buffers), 107 in the scorer, 53 in the convolution filter and 125 in
-       the dense latent. The worst hold slack at the fast corner, +0.19 to +0.20 ns,
-       is positive but at or below the flow's 0.2 ns repair margin in every block.
+     - Every block of ``make pnr`` that was routed on this revision has no slew or
+       capacitance violation, but drivers remain over the platform's fanout limit of
+       8: 105 in the scorer, 183 in the activation delay and 285 in the decoder's
+       dense group. The worst hold slack at the fast corner, +0.19 to +0.20 ns, is
+       positive but at or below the flow's 0.2 ns repair margin. The dense group was
+       laid out on the RTL before its copy of LATENTS and DEC_FILTERS.
    * - Gate-level test without delays and on the trigger link only
      - ``make gate`` simulates the netlist of ``make synth`` in Icarus from X without
        the cell delays (``-gno-specify``), so it shows function and a known state
        after reset, not timing. The golden copy is deposited into the SRAM models
        rather than loaded over I2C, only the four shifts and CTRL are written and
-       STATUS is read over I2C, and the readout link, fast commands and upsets are
-       not exercised at gate level. The frame test passed on the full netlist with
-       the decoder enabled, 200 of 200 frames in 14,594 cycles (3.8 GB).
-
-   * - Layout of the decoder's dense group not finished
-     - ``make pnr PNR_BLOCK=bz_dec_dense_group`` has placed, clock-routed and globally
-       routed one of the eight filter groups (50,277 cells, no routing overflow, setup
-       +4.10 ns at the slow corner and hold +0.21 ns at the fast corner after global
-       routing), but its detailed routing, with 44,068 violations left after the first
-       pass, had not finished when this list was written. There are no final DRC,
-       slack or power-grid figures for the block.
-   * - The five encoder and buffer layouts are from release 1.0
-     - The layouts of the latency buffer, capture lane, scorer, convolution filter and
-       dense latent were not repeated. Their modules changed since then only in the
-       parameter banks' width lookup, which gives the same widths.
-   * - ``make ci`` run time above 30 minutes
-     - ``.ci/run`` passes from a clean clone with an empty HOME in 34 minutes (2,032 s,
-       214 CPU minutes) on an 8-core machine, with two layouts and a gate-level
-       simulation running beside it at the lowest priority. The same machine with
-       nothing else running took 40.5 minutes (2,429 s) before the schedule put the
-       unit tests and the first mutant of each unit beside the top-level build and the
-       mutants drew on the compiler cache. The aim is about 30 minutes. The CPU time
-       alone bounds the run at 27 minutes on 8 cores, and the eight parts of the
-       parameter load (about 550 s each) fill every core for nine minutes after the
-       top-level build.
+       STATUS is read over I2C, and the readout link, fast commands, upsets and the
+       layer shapes are not exercised at gate level. The frame test last passed on
+       the netlist before the layer shapes (200 of 200 frames with the decoder
+       enabled), and was not repeated on this revision.
+   * - Layouts of the convolution filter and the dense latent not finished
+     - With the layer-shape selects, ``make pnr PNR_BLOCK=bz_conv_filter`` (filter unit
+       1, 32,033 cells after synthesis) had 27,098 violations after its first pass of
+       detailed routing, and ``make pnr PNR_BLOCK=bz_dense_latent`` (33,263 cells)
+       8,027 after its second, when both runs were stopped to free the machine. There
+       are no final figures for either block on this revision. The release 1.0
+       layouts of both blocks passed.
+   * - Layouts not repeated on this revision
+     - The latency buffer, the capture lane, the transposed-convolution filter and the
+       error stage were not laid out again. The transposed-convolution filter changed
+       with the layer shapes (its copy of DEC_FILTERS and the gating of its sums and
+       parity), the others did not change since their last layout.
+   * - ``make ci`` run time
+     - ``.ci/run`` passes from a clean clone with an empty HOME in 72 minutes
+       (4,346 s) on an 8-core machine with five layouts running beside it for most
+       of the run. It was not measured on an idle machine on this revision. The
+       previous revision took 23 minutes 16 seconds on an idle machine, and this
+       revision adds eight top-level tests of about 20 seconds to 2.5 minutes each
+       (measured under load), two accuracy passes and twelve mutants. The aim is
+       about 30 minutes.
    * - Top-level tests on more seeds
-     - With the decoder, every top-level test passes on seed 2 (``make
-       seed-2-<test>``). Seeds 3 to 6 were last run on release 1.0.
+     - On this revision only the CI seed (1) runs every top-level test. Seeds 2 to 6
+       were started and stopped after nine tests of seed 1, to free the machine for
+       the layouts and ``.ci/run``. On the previous revision every top-level test
+       passed on seed 2, and seeds 3 to 6 were last run on release 1.0. The
+       ``make campaign-long`` run of 1,500 upsets on each of its four seeds, two of
+       them in a layer shape, was not repeated; a run of 300 upsets per seed passed.
 
 Design weaknesses
 -----------------
@@ -117,12 +119,6 @@ Design weaknesses
        or golden array stops the campaign with an error. The decoder's banks are
        mapped the same way, and its golden copy is found as
        ``u_dec_store.u_golden.mem``.
-   * - Case folder found from the run folder
-     - The top-level tests that read ``dv/tests/cases`` find it by searching upwards
-       from the folder they run in, so a build folder outside the repository tree
-       cannot run them. The vector, decoder vector and accuracy tests then stop with
-       "case folder not found". The gate-level testbench takes the folder as
-       ``+CASES`` instead.
    * - Design assertions under upsets
      - The campaign lets the design's assertions fail without stopping and lists
        them, because they presume no upset. ``a_write_clean`` of ``bz_param_bank``
@@ -147,3 +143,21 @@ Design weaknesses
        store overwrote before answering would leave the count one too high until the
        next reset. The store's ``a_readback_overrun`` rules this out, and the spacing
        of I2C bytes keeps requests far apart.
+   * - Shared parity ports of a convolution unit timed with a register budget
+     - At stride 1 a filter unit passes the parity errors of the filter-0 or filter-1
+       words that it reads back to ``bz_conv``, and the words and their errors come
+       from the bank of unit 0 or 1 through logic. The block constraint of ``make pnr``
+       budgets every input of ``bz_conv_filter`` as if driven by a register and every
+       output as if caught by one, so the layout of one unit does not time these paths
+       end to end. ``make synth`` times them across the units without wires.
+   * - Stride-1 units 1 and 2 not told apart at the top level
+     - At stride 1 units 0 to 2 read the filter-0 words in the same step, so
+       ``top-shape_stride1_upset`` cannot pick out a frame whose only outputs lie in
+       unit 1 or 2. It requires a flag on every frame that read the failing word.
+       ``unit-conv`` checks that a failing word read by units 1 to 5 is reported at its
+       own address and flags the step.
+   * - Stride-1 cover points read the unit's copy
+     - The cover points ``cov_conv_unit0_stride1`` to ``cov_conv_unit5_stride1`` and
+       ``cov_conv_step0_stride1`` show each unit's ``u_shape`` copy at stride 1 while a
+       frame's words arrive in the run state, not a non-zero output of each unit.
+       ``top-shape_vectors`` compares every output of those units with NumPy.
