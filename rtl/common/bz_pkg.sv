@@ -72,6 +72,11 @@ package bz_pkg;
       conv_filters: '1
   };
 
+  // counts in use, the first count + 1 bits set for a count stored minus one
+  function automatic logic [NumLatents-1:0] in_use_mask(input logic [LatentCountWidth-1:0] count);
+    return {NumLatents{1'b1}} >> (LatentCountWidth'(NumLatents - 1) - count);
+  endfunction
+
   // stride 1 runs at most two filters, a shape past that is refused
   function automatic logic shape_allowed(input logic conv_stride,
                                          input logic [FilterCountWidth-1:0] conv_filters);

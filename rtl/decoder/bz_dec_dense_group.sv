@@ -115,8 +115,8 @@ module bz_dec_dense_group
 
   // Weights of latents past the shape multiply a latent of 0 and are not checked. The
   // group's outputs are forced to 0 outside it when the group is not in use.
-  assign latent_used = NumLatents'((32'd2 << shape_q.latents) - 32'd1);
-  assign filter_used = NumFilters'((32'd2 << shape_q.dec_filters) - 32'd1);
+  assign latent_used = in_use_mask(shape_q.latents);
+  assign filter_used = NumFilters'(in_use_mask(LatentCountWidth'(shape_q.dec_filters)));
   assign used_o = filter_used[Filter];
 
   // working parameters of this filter

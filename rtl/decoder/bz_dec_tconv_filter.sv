@@ -43,7 +43,7 @@ module bz_dec_tconv_filter
       .mismatch_o(shape_mismatch)
   );
 
-  assign filter_used = NumFilters'((32'd2 << dec_filters_q) - 32'd1);
+  assign filter_used = NumFilters'(in_use_mask(LatentCountWidth'(dec_filters_q)));
   assign used = filter_used[Filter];
 
   // working weights, TW[u][v] at word 3u + v

@@ -38,7 +38,6 @@ module bz_dense_latent
   localparam int unsigned WeightBase = ParamDenseWeightBase + Latent * DenseInputs;
   localparam int unsigned BiasAddr = ParamDenseBiasBase + Latent;
   localparam logic [RowWidth-1:0] LastRow = RowWidth'(ConvOutSize - 1);
-  localparam logic [LatentCountWidth-1:0] LastLatent = LatentCountWidth'(NumLatents - 1);
   localparam logic [ConvOutSize-1:0] FirstRowSelect = ConvOutSize'(1);
   localparam logic signed [LatentWidth-1:0] LatentMax = {1'b0, {(LatentWidth - 1) {1'b1}}};
   localparam logic signed [LatentWidth-1:0] LatentMin = {1'b1, {(LatentWidth - 1) {1'b0}}};
@@ -125,7 +124,7 @@ module bz_dense_latent
       .mismatch_o(shape_mismatch)
   );
 
-  assign latents_in_use = {NumLatents{1'b1}} >> (LastLatent - shape_q.latents);
+  assign latents_in_use = in_use_mask(shape_q.latents);
   assign latent_used = latents_in_use[Latent];
 
   // Lanes of the row in use that carry a convolution output. The others multiply a zero

@@ -87,11 +87,7 @@ module bz_scorer
       .mismatch_o(shape_mismatch)
   );
 
-  always_comb begin
-    for (int k = 0; k < NumLatents; k++) begin
-      latent_used[k] = k <= int'(latents_in_use_q);
-    end
-  end
+  assign latent_used = in_use_mask(latents_in_use_q);
 
   // working parameters
   logic [NumLatents-1:0][MeanWidth-1:0] mean_words;
