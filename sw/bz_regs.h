@@ -34,10 +34,11 @@
 #define BZ_REG_COUNTER(i) (BZ_REG_COUNTER_BASE + 2u * (i))
 #define BZ_REG_DEC_BAD_ADDR 0x50u
 #define BZ_REG_SHAPE 0x52u
+#define BZ_REG_DEAD_MASK(row) (0x54u + (unsigned)(row))
 
 /* identification values */
 #define BZ_ID_VALUE 0xB2u
-#define BZ_VERSION_VALUE 0x03u
+#define BZ_VERSION_VALUE 0x04u
 
 /* reset values */
 #define BZ_CTRL_RESET 0x00u

@@ -350,7 +350,7 @@ package bz_pkg;
   localparam int unsigned RegDataWidth = 8;
   localparam logic [3:0] I2cAddrBase = 4'b1001;
   localparam logic [7:0] IdValue = 8'hB2;
-  localparam logic [7:0] VersionValue = 8'h03;
+  localparam logic [7:0] VersionValue = 8'h04;
   localparam logic [7:0] RegId = 8'h00;
   localparam logic [7:0] RegVersion = 8'h01;
   localparam logic [7:0] RegCtrl = 8'h02;
@@ -378,6 +378,8 @@ package bz_pkg;
   localparam logic [7:0] RegCounterBase = 8'h20;
   localparam logic [7:0] RegDecBadAddr = 8'h50;
   localparam logic [7:0] RegShape = 8'h52;
+  localparam logic [7:0] RegDeadMask = 8'h54;
+  localparam logic [7:0] RegDeadMaskLast = RegDeadMask + 8'(GridSize - 1);
 
   // register reset values
   localparam logic [7:0] LatencyReset = 8'd64;
@@ -485,6 +487,7 @@ package bz_pkg;
     logic [ShiftWidth-1:0] dec_dense_shift;
     logic [ShiftWidth-1:0] dec_conv_shift;
     bz_shape_t shape;
+    logic [NumChannels-1:0] dead_mask;
   } bz_cfg_t;
 
   // the decoder runs when any anomaly bit uses the reconstruction error

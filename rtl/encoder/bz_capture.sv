@@ -580,6 +580,7 @@ module bz_capture
           cfg_i.dec_dense_shift,
           cfg_i.dec_conv_shift,
           cfg_i.shape,
+          cfg_i.dead_mask,
           slot_i.count,
           slot_i.period[PeriodWidth-1:PeriodLowWidth],
           side5_q.row

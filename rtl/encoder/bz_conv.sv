@@ -299,7 +299,8 @@ module bz_conv
           cfg_i.dec_dense_shift,
           cfg_i.dec_conv_shift,
           cfg_i.shape.latents,
-          cfg_i.shape.dec_filters
+          cfg_i.shape.dec_filters,
+          cfg_i.dead_mask
       };
 
 `ifndef SYNTHESIS

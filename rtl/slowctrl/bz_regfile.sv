@@ -73,7 +73,8 @@ module bz_regfile
       anomaly_mode: '0,
       dec_dense_shift: DecDenseShiftReset,
       dec_conv_shift: DecConvShiftReset,
-      shape: ShapeReset
+      shape: ShapeReset,
+      dead_mask: '0
   };
 
   // Parameter address and readback register. Each store answers its own readbacks in
@@ -129,6 +130,8 @@ module bz_regfile
   logic is_counter;
   logic [CounterIndexWidth-1:0] counter_index;
   logic [RegAddrWidth-1:0] wide_base;
+  logic is_dead_mask;
+  logic [$clog2(GridSize)-1:0] mask_row;
 
   assign write_valid = reg_req_i.valid && reg_req_i.write;
   assign read_valid = reg_req_i.valid && !reg_req_i.write;
@@ -137,6 +140,8 @@ module bz_regfile
   assign is_counter = (addr >= RegCounterBase) && (addr <= RegCounterLast);
   assign counter_index = CounterIndexWidth'((addr - RegCounterBase) >> 1);
   assign wide_base = {addr[RegAddrWidth-1:1], 1'b0};
+  assign is_dead_mask = (addr >= RegDeadMask) && (addr <= RegDeadMaskLast);
+  assign mask_row = addr[$clog2(GridSize)-1:0] - RegDeadMask[$clog2(GridSize)-1:0];
 
   // wide register values, read through the snapshot
   logic wide_read;
@@ -213,7 +218,7 @@ module bz_regfile
         RegDecConvShift: read_data = RegDataWidth'(cfg_q.dec_conv_shift);
         RegParamStatus:
         read_data = RegDataWidth'({param_q.readback_valid, param_q.readback_uncorrectable});
-        default: ;
+        default: if (is_dead_mask) read_data = cfg_q.dead_mask[mask_row*GridSize+:GridSize];
       endcase
     end
   end
@@ -372,7 +377,12 @@ module bz_regfile
           end
         end
 
-        default: ;
+        default: begin
+          if (is_dead_mask) begin
+            setting_write = 1'b1;
+            if (!cfg_q.run) cfg_d.dead_mask[mask_row*GridSize+:GridSize] = wdata;
+          end
+        end
       endcase
 
       if (setting_write && cfg_q.run) begin
@@ -539,7 +549,8 @@ module bz_regfile
         cfg_o.anomaly_mode,
         cfg_o.dec_dense_shift,
         cfg_o.dec_conv_shift,
-        cfg_o.shape
+        cfg_o.shape,
+        cfg_o.dead_mask
       }
   ));
 
@@ -612,6 +623,10 @@ module bz_regfile
   refused_shape_kept :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       bus_d.shape_refused |=> $stable(cfg_o.shape));
+
+  dead_mask_write_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      write_valid && is_dead_mask && cfg_q.run |=> events_o.refused_write && $stable(cfg_o.dead_mask));
 `endif
 
 endmodule
