@@ -126,6 +126,64 @@ PARITY_HITS. While the decoder is enabled, a decoder response with suspect set, 
 no response in cycle 28, marks the slot suspect. While it is disabled, the recon bits
 are taken as zero and the decoder's suspect is ignored.
 
+Capture and dead-channel mask
+-----------------------------
+
+Each of the 16 capture lanes (``u_encoder.u_capture.g_lane[j].u_lane``) takes channel
+16q + j of word q. Pedestal, gain, saturation and zero suppression form one stage, and
+the scale multiply with rounding and saturation the next, so the activation is
+registered in c_q + 3. The pedestal, gain and threshold words are all selected by the
+lane's copy of the input register's quarter. The raw value follows through registers
+of its own and reaches the latency buffer in c_q + 4 as before. The mask stage
+``u_encoder.u_capture.u_mask`` (``bz_capture_mask``) holds word q for one cycle and
+forms its 16 outputs in the next.
+
+=======  ==========================================  ===================================
+Cycle    Register                                    Contents
+=======  ==========================================  ===================================
+c_q + 1  ``g_lane[j].u_lane.u_input_reg``            sample of word q
+c_q + 2  ``g_lane[j].u_lane.u_energy_reg``           energy e and raw value r of word q
+c_q + 3  ``g_lane[j].u_lane.u_act_reg``              activation a of word q
+c_q + 3  ``g_lane[j].u_lane.u_raw_delay_reg``        raw value of word q
+c_q + 4  ``u_mask.g_lane[j].u_hold_reg``             activation a of word q, held
+c_q + 4  ``g_lane[j].u_lane.u_raw_reg``              raw value of word q, to the buffer
+c_q + 5  ``u_mask.g_lane[j].u_out_reg``              activation a' of word q, to the
+                                                     convolution and the decoder
+=======  ==========================================  ===================================
+
+In cycle c_q + 4 the mask stage reads rows 2q and 2q + 1 from the hold registers, row
+2q + 2 from the activation registers, which then hold word q + 1, and row 2q - 1 from
+its own output registers, which hold word q - 1. A masked channel of row 2q - 1 is
+not a live neighbor, so the replaced values in the output registers are never read.
+Row 0 has no upper neighbor and row 7 no lower one, so the previous slot's row 7 and
+the next slot's row 0 are never read, and a slot's outputs depend only on its own
+values. Activations leave capture in c_q + 5, and no later unit changes its cycle.
+
+The number of live neighbors n depends only on the mask, so no divider is needed.
+For n = 1, 2 and 4 the replacement is S, (S + 1) >> 1 and (S + 2) >> 2. For n = 3 it
+is ((2S + 3) x 683) >> 12, which equals (2S + 3) div 6 for every 2S + 3 up to 2,049,
+that is S up to 1,023, and S is at most 765. The mask stage holds its own
+``bz_tmr_reg`` copy of DEAD_MASK, ``u_mask.u_dead_mask``, loaded in every cycle like
+the shift settings. The energy sum adds the energies of unmasked channels only.
+
+Every lane register and mask-stage register checks its parity in the side-band stage
+of the word that it holds in that cycle. A hit sets the suspect and raw-suspect bits
+of that word's slot and counts in PARITY_HITS. The activation register in the cycle
+after word 3 holds the next slot's word 0, so a hit there flags the next slot. A
+``bz_par_reg`` forms its parity from its input, so a value corrupted in the activation
+register reaches the hold register with good parity, and the activation register's
+own check is the only one that sees it.
+
+==========================================  =====
+Register                                    Stage
+==========================================  =====
+``u_input_reg``                             1
+``u_energy_reg``                            2
+``u_act_reg``, ``u_raw_delay_reg``          3
+``u_hold_reg``, ``u_raw_reg``               4
+``u_out_reg``                               5
+==========================================  =====
+
 Replicated selects
 ------------------
 
@@ -706,7 +764,8 @@ Name                                                Contents
                                                     ``u_timing.u_numbers``,
                                                     ``u_regfile.u_cfg``,
                                                     ``u_readout.u_accept_ctrl.u_queue``,
-                                                    ``u_store.u_sweep.u_pointer``
+                                                    ``u_store.u_sweep.u_pointer``,
+                                                    ``u_encoder.u_capture.u_mask.u_dead_mask``
 ``<bank>.g_word[i].word_q`` and ``parity_q``        working parameter words in each
                                                     ``bz_param_bank``
 ``<register>.data_q``, ``<register>.parity_q``      a ``bz_par_reg`` pipeline register

@@ -161,6 +161,7 @@ Cases of the second review
      - L is compared with the accepting slot's own number since lock, saturated at
        256, and no data is returned only when L is greater.
      - ``unit-readout`` (L = 32 accept at slot 32 returns frame 0)
+
 Findings of the decoder review
 ------------------------------
 
@@ -247,3 +248,40 @@ refusal rule and a shape change between two runs were worked through and held.
      - ``top-shape_zero_load`` (reduced shape loaded with zeros in the unread words
        of both stores, counters, flags, BAD_ADDR and DEC_BAD_ADDR see only the
        injected faults); every shape test loads every word
+
+The dead-channel masking plan was reviewed in the same way, with the released
+specification and the capture RTL. Masked channels in every row and word, back-to-back
+and empty slots, the first slot after lock, stride 1, the energy sum, the decoder's
+activations, the rounding for n = 3 and n = 4 and the merged lane stages were worked
+through and held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - After the merges the activation register holds word q in c_q + 3. With its
+       parity check still tied to side-band stage 5, an upset of slot s's word 0 in
+       that register, in cycle 0 of slot s's words, is blamed on slot s - 1. The hold
+       register loads the corrupted value with fresh parity, so slot s leaves with a
+       wrong latent and no suspect bit.
+     - medium
+     - Every lane and mask-stage register checks its parity in the side-band stage of
+       the word that it holds in that cycle.
+     - ``top-mask_parity_upset`` (each lane register, the hold register and the
+       output register at words 0, 1 and 3 of a slot, and the activation register
+       holding the next slot's word 0, each flagging only the owning slot),
+       ``unit-capture``
+   * - N2
+     - A host writes DEAD_MASK to a block built before masking with the same VERSION.
+       Writes to unmapped addresses are ignored, so the dead channels stay unmasked
+       and nothing is flagged unless the host reads the mask back.
+     - low
+     - VERSION changes with the register map, to 0x04.
+     - ``top-mask_refused`` (VERSION 0x04, every DEAD_MASK register read back after a
+       write)

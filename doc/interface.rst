@@ -89,8 +89,8 @@ divided as follows.
 ======================================================================  ======
 Stage                                                                   Cycles
 ======================================================================  ======
-capture: input register, pedestal and gain, saturation and threshold,   5
-scale, activation
+capture: input register, pedestal, gain, saturation and threshold,      5
+scale and activation, hold, dead-channel mask
 convolution of row 3: products, adder tree and bias, ReLU and           3
 requantization
 dense layer, row 3: products, two adder-tree stages, accumulation,      5
@@ -218,8 +218,30 @@ For every channel c with sample x:
 #. a = min(round_shift(e * SCALE, ACT_SHIFT), 255), the 8-bit unsigned activation.
 
 The raw values r (12 bits each) are what the latency buffer stores and the readout
-record carries. The energy sum is E = sum of e over the 64 channels (at most 22
-bits), sent as min(E >> ESUM_SHIFT, 1023), truncating.
+record carries. The energy sum is E = sum of e over the channels not masked by
+DEAD_MASK (at most 22 bits), sent as min(E >> ESUM_SHIFT, 1023), truncating.
+
+Dead-channel mask
+~~~~~~~~~~~~~~~~~
+
+DEAD_MASK marks channels whose samples must not reach the network. Bit j of
+DEAD_MASK register k masks the channel at grid row k and column j (channel 8k + j).
+The activation of a masked channel is replaced by the rounded mean of its live
+neighbors, which are the channels directly above, below, left and right of it that
+lie on the grid and are not masked. With n the number of live neighbors and S the
+sum of their activations a, the replacement is
+
+a' = (2S + n) div (2n) for n > 0, and a' = 0 for n = 0.
+
+This rounds half up. Neighbors always give their own activations a, never a
+replaced value, so the result does not depend on the order of evaluation. Unmasked
+channels keep a' = a. The grid A of the convolution at either stride, and the
+activations against which the decoder's error is taken, are the replaced grid a'.
+
+A masked channel adds 0 to the energy sum E. Its raw value r is stored in the latency
+buffer and carried by the readout record unchanged, and the trigger frame and the
+record keep their formats. With DEAD_MASK at its reset value of 0 the block computes
+exactly as without masking.
 
 Convolution
 ~~~~~~~~~~~
@@ -687,62 +709,64 @@ RUN request, and STATUS bit 1 shows the state.
 Register map
 ~~~~~~~~~~~~
 
-Settings (ANOMALY_MODE, LATENCY to PERIOD_LEN, DEC_DENSE_SHIFT, DEC_CONV_SHIFT and
-SHAPE) can be written only in the configuration state. A write in the run state is
-refused, counted in REFUSED_WRITES and sets the REFUSED flag. A LATENCY write outside
+Settings (ANOMALY_MODE, LATENCY to PERIOD_LEN, DEC_DENSE_SHIFT, DEC_CONV_SHIFT,
+SHAPE and DEAD_MASK0 to DEAD_MASK7) can be written only in the configuration state.
+A write in the run state is refused, counted in REFUSED_WRITES and sets the REFUSED flag. A LATENCY write outside
 32 to 250 is refused in every state, counted in REFUSED_WRITES, and sets both REFUSED
 and LATENCY_REFUSED. A SHAPE write in the configuration state with CONV_STRIDE 0 and
 CONV_FILTERS above 1 is refused as a whole: SHAPE keeps its value, REFUSED_WRITES
 counts it once and both REFUSED and SHAPE_REFUSED are set. A SHAPE write in the run
 state is refused like any setting and sets REFUSED alone, whatever its value.
 
-=======  ==============  ======  =======  ==============================================
-Address  Name            Access  Reset    Contents
-=======  ==============  ======  =======  ==============================================
-0x00     ID              RO      0xB2     block identifier
-0x01     VERSION         RO      0x03     register map version
-0x02     CTRL            RW      0x00     bit 0 RUN (request the run state when 1,
-                                          return to configuration when 0); bit 1
-                                          CLEAR, write 1 to clear all event counters,
-                                          reads 0
-0x03     STATUS          RO      0x00     bit 0 locked, bit 1 run state, bit 2 run
-                                          request pending, bit 3 throttle, bit 4
-                                          trigger training, bit 5 weight store busy
-                                          (a load, readback or priority scrub waiting
-                                          or in flight in either store), bit 6
-                                          decoder enabled, bit 7 DEC_SWEPT (see
-                                          `Decoder enable`_)
-0x04     STICKY0         W1C     0x00     sticky flags 7:0
-0x05     STICKY1         W1C     0x00     sticky flags 15:8
-0x06     ANOMALY_MODE    RW      0x00     bits 1:0 mode of anomaly bit 0, bits 3:2
-                                          mode of anomaly bit 1
-0x07     STICKY2         W1C     0x00     sticky flags 17:16 in bits 1:0
-0x08     LATENCY         RW      64       accept latency L in slots
-0x09     ACT_SHIFT       RW      8        bits 4:0
-0x0A     CONV_SHIFT      RW      8        bits 4:0
-0x0B     DENSE_SHIFT     RW      10       bits 4:0
-0x0C     ESUM_SHIFT      RW      12       bits 3:0
-0x0D     ALIGN_LEN       RW      4        alignment frames per training
-0x0E     PRBS_LEN        RW      16       16 bits, PRBS frames per training
-0x10     PERIOD_LEN      RW      0xFFF    12 bits, last crossing number of a period
-0x12     DEC_DENSE_SHIFT RW      6        bits 4:0
-0x13     DEC_CONV_SHIFT  RW      8        bits 4:0
-0x14     PARAM_ADDR      RW      0        13 bits, parameter address, bit 12
-                                          selects the decoder's store
-0x16     PARAM_DATA      RW      0        16 bits, load on write, readback on read
-0x18     PARAM_STATUS    RO      0x00     bit 0 last readback uncorrectable, bit 1
-                                          readback register valid
-0x1A     BAD_ADDR        RO      0        bits 11:0 last uncorrectable golden
-                                          address, bit 15 valid
-0x1C     SNAP_CROSSING   RO      0        12 bits, crossing number at the snapshot
-0x1E     SNAP_PERIOD     RO      0        16 bits, period number at the snapshot
-0x20     counters        RO      0        22 counters of 16 bits, counter i at
-                                          0x20+2i
-0x50     DEC_BAD_ADDR    RO      0        bits 12:0 last uncorrectable golden
-                                          decoder address (4,096 to 6,348), bit 15
-                                          valid
-0x52     SHAPE           RW      0x07FF   11 bits, layer shape (see `Layer shape`_)
-=======  ==============  ======  =======  ==============================================
+=======  ===============  ======  =======  ==============================================
+Address  Name             Access  Reset    Contents
+=======  ===============  ======  =======  ==============================================
+0x00     ID               RO      0xB2     block identifier
+0x01     VERSION          RO      0x04     register map version
+0x02     CTRL             RW      0x00     bit 0 RUN (request the run state when 1,
+                                           return to configuration when 0); bit 1
+                                           CLEAR, write 1 to clear all event counters,
+                                           reads 0
+0x03     STATUS           RO      0x00     bit 0 locked, bit 1 run state, bit 2 run
+                                           request pending, bit 3 throttle, bit 4
+                                           trigger training, bit 5 weight store busy
+                                           (a load, readback or priority scrub waiting
+                                           or in flight in either store), bit 6
+                                           decoder enabled, bit 7 DEC_SWEPT (see
+                                           `Decoder enable`_)
+0x04     STICKY0          W1C     0x00     sticky flags 7:0
+0x05     STICKY1          W1C     0x00     sticky flags 15:8
+0x06     ANOMALY_MODE     RW      0x00     bits 1:0 mode of anomaly bit 0, bits 3:2
+                                           mode of anomaly bit 1
+0x07     STICKY2          W1C     0x00     sticky flags 17:16 in bits 1:0
+0x08     LATENCY          RW      64       accept latency L in slots
+0x09     ACT_SHIFT        RW      8        bits 4:0
+0x0A     CONV_SHIFT       RW      8        bits 4:0
+0x0B     DENSE_SHIFT      RW      10       bits 4:0
+0x0C     ESUM_SHIFT       RW      12       bits 3:0
+0x0D     ALIGN_LEN        RW      4        alignment frames per training
+0x0E     PRBS_LEN         RW      16       16 bits, PRBS frames per training
+0x10     PERIOD_LEN       RW      0xFFF    12 bits, last crossing number of a period
+0x12     DEC_DENSE_SHIFT  RW      6        bits 4:0
+0x13     DEC_CONV_SHIFT   RW      8        bits 4:0
+0x14     PARAM_ADDR       RW      0        13 bits, parameter address, bit 12
+                                           selects the decoder's store
+0x16     PARAM_DATA       RW      0        16 bits, load on write, readback on read
+0x18     PARAM_STATUS     RO      0x00     bit 0 last readback uncorrectable, bit 1
+                                           readback register valid
+0x1A     BAD_ADDR         RO      0        bits 11:0 last uncorrectable golden
+                                           address, bit 15 valid
+0x1C     SNAP_CROSSING    RO      0        12 bits, crossing number at the snapshot
+0x1E     SNAP_PERIOD      RO      0        16 bits, period number at the snapshot
+0x20     counters         RO      0        22 counters of 16 bits, counter i at
+                                           0x20+2i
+0x50     DEC_BAD_ADDR     RO      0        bits 12:0 last uncorrectable golden
+                                           decoder address (4,096 to 6,348), bit 15
+                                           valid
+0x52     SHAPE            RW      0x07FF   11 bits, layer shape (see `Layer shape`_)
+0x54     DEAD_MASK0 to    RW      0x00     one register per grid row k at 0x54+k, bit j
+         DEAD_MASK7                        masks column j (see `Dead-channel mask`_)
+=======  ===============  ======  =======  ==============================================
 
 Fields not listed read as 0. Writes of read-only registers are ignored and not
 counted.
@@ -752,8 +776,8 @@ States
 
 The block is in the configuration state after a hard reset. Writing CTRL with RUN
 set requests the run state, which is entered once neither weight store has a load or
-priority scrub waiting and, while the decoder is enabled, DEC_SWEPT is set. STATUS shows the request pending until then. Writing CTRL
-with RUN clear returns to the configuration state at once and cancels a pending
+priority scrub waiting and, while the decoder is enabled, DEC_SWEPT is set. STATUS
+shows the request pending until then. Writing CTRL with RUN clear returns to the configuration state at once and cancels a pending
 request.
 
 In the configuration state loads and settings are accepted, golden single-bit
