@@ -3,6 +3,7 @@ rtl/timing/bz_fc_decode.sv
 rtl/timing/bz_timing.sv
 rtl/encoder/bz_capture.sv
 rtl/encoder/bz_capture_lane.sv
+rtl/encoder/bz_capture_mask.sv
 rtl/encoder/bz_conv_filter.sv
 rtl/encoder/bz_conv.sv
 rtl/encoder/bz_dense_latent.sv

@@ -91,16 +91,23 @@ module bz_capture
   logic [LaneIndexWidth-1:0] threshold_first;
   logic [LanesPerWord-1:0][EnergyWidth-1:0] lane_energy;
   logic [LanesPerWord-1:0][SampleWidth-1:0] lane_raw;
+  logic [LanesPerWord-1:0][ActWidth-1:0] lane_act;
   logic [LanesPerWord-1:0] input_error;
-  logic [LanesPerWord-1:0] product_error;
   logic [LanesPerWord-1:0] energy_error;
-  logic [LanesPerWord-1:0] scaled_error;
   logic [LanesPerWord-1:0] act_error;
+  logic [LanesPerWord-1:0] raw_delay_error;
+  logic [LanesPerWord-1:0] raw_error;
   logic [LanesPerWord-1:0][PhaseWidth-1:0] input_quarter;
-  logic [LanesPerWord-1:0][PhaseWidth-1:0] product_quarter;
-  logic [LanesPerWord-1:0][1:0] select_mismatch;
+  logic [LanesPerWord-1:0] select_mismatch;
   logic [LanesPerWord-1:0] shift_mismatch;
   logic [3:0] bank_mismatch;
+
+  // dead-channel mask
+  logic [NumChannels-1:0] dead_mask;
+  logic [LanesPerWord-1:0] energy_dead;
+  logic hold_error;
+  logic out_error;
+  logic mask_mismatch;
 
   // control state
   logic [TmrCount-1:0] mismatch;
@@ -127,9 +134,11 @@ module bz_capture
   // energy sum
   logic [WordSumWidth-1:0] word_sum_d;
   logic [WordSumWidth-1:0] word_sum_q;
+  logic [WordSumWidth-1:0] word_sum_delay_q;
   logic [EsumRawWidth-1:0] esum_acc_d;
   logic [EsumRawWidth-1:0] esum_acc_q;
   logic word_sum_error;
+  logic word_sum_delay_error;
   logic esum_acc_error;
   logic esum_error;
 
@@ -138,8 +147,8 @@ module bz_capture
   logic frame_ok;
   logic meta_load;
   logic hit1;
+  logic hit2_raw;
   logic hit2;
-  logic hit3_raw;
   logic hit3;
   logic hit4;
   logic hit5;
@@ -245,10 +254,10 @@ module bz_capture
       .mismatch_o(mismatch[TmrFraming])
   );
 
-  // Parameter selection by quarter. Every lane keeps its own copies of the quarters of
-  // the words in its input and product registers, so that the selects do not fan out
-  // from the slot grid over all lanes. The input copy is loaded with the phase, which is
-  // the quarter of the next cycle because the phase steps by one every cycle after lock.
+  // Parameter selection by quarter. Every lane keeps its own copy of the quarter of the
+  // word in its input register, so that the selects do not fan out from the slot grid
+  // over all lanes. The copy is loaded with the phase, which is the quarter of the next
+  // cycle because the phase steps by one every cycle after lock.
   for (genvar j = 0; j < LanesPerWord; j++) begin : g_select
     bz_tmr_reg #(
         .T         (logic [PhaseWidth-1:0]),
@@ -259,57 +268,61 @@ module bz_capture
         .en_i      (1'b1),
         .d_i       (slot_i.locked ? slot_i.phase : FirstQuarter),
         .q_o       (input_quarter[j]),
-        .mismatch_o(select_mismatch[j][0])
-    );
-
-    bz_tmr_reg #(
-        .T         (logic [PhaseWidth-1:0]),
-        .ResetValue(FirstQuarter)
-    ) u_product_quarter (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .en_i      (1'b1),
-        .d_i       (input_quarter[j]),
-        .q_o       (product_quarter[j]),
-        .mismatch_o(select_mismatch[j][1])
+        .mismatch_o(select_mismatch[j])
     );
 
     assign pedestal_used[j] = pedestal_words[{input_quarter[j], LaneIndexWidth'(j)}];
     assign gain_used[j] = gain_words[{input_quarter[j], LaneIndexWidth'(j)}];
-    assign threshold_used[j] = threshold_words[{product_quarter[j], LaneIndexWidth'(j)}];
+    assign threshold_used[j] = threshold_words[{input_quarter[j], LaneIndexWidth'(j)}];
     assign pedestal_fail[j] = pedestal_error[{input_quarter[j], LaneIndexWidth'(j)}];
     assign gain_fail[j] = gain_error[{input_quarter[j], LaneIndexWidth'(j)}];
-    assign threshold_fail[j] = threshold_error[{product_quarter[j], LaneIndexWidth'(j)}];
+    assign threshold_fail[j] = threshold_error[{input_quarter[j], LaneIndexWidth'(j)}];
   end
 
   // lanes
   for (genvar j = 0; j < LanesPerWord; j++) begin : g_lane
     bz_capture_lane u_lane (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .sample_i        (fe_data_i[j*SampleWidth+:SampleWidth]),
-        .pedestal_i      (pedestal_used[j]),
-        .gain_i          (gain_used[j]),
-        .threshold_i     (threshold_used[j]),
-        .scale_i         (scale_word[0]),
-        .act_shift_i     (cfg_i.act_shift),
-        .energy_o        (lane_energy[j]),
-        .raw_o           (lane_raw[j]),
-        .act_o           (act_o[j]),
-        .input_error_o   (input_error[j]),
-        .product_error_o (product_error[j]),
-        .energy_error_o  (energy_error[j]),
-        .scaled_error_o  (scaled_error[j]),
-        .act_error_o     (act_error[j]),
-        .shift_mismatch_o(shift_mismatch[j])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .sample_i         (fe_data_i[j*SampleWidth+:SampleWidth]),
+        .pedestal_i       (pedestal_used[j]),
+        .gain_i           (gain_used[j]),
+        .threshold_i      (threshold_used[j]),
+        .scale_i          (scale_word[0]),
+        .act_shift_i      (cfg_i.act_shift),
+        .energy_o         (lane_energy[j]),
+        .raw_o            (lane_raw[j]),
+        .act_o            (lane_act[j]),
+        .input_error_o    (input_error[j]),
+        .energy_error_o   (energy_error[j]),
+        .act_error_o      (act_error[j]),
+        .raw_delay_error_o(raw_delay_error[j]),
+        .raw_error_o      (raw_error[j]),
+        .shift_mismatch_o (shift_mismatch[j])
     );
   end
 
-  // energy sum
+  // dead-channel mask, fed by the activation registers, which hold the word of stage 3
+  bz_capture_mask u_mask (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .dead_mask_i (cfg_i.dead_mask),
+      .quarter_i   (side3_q.quarter),
+      .act_i       (lane_act),
+      .act_o       (act_o),
+      .dead_mask_o (dead_mask),
+      .hold_error_o(hold_error),
+      .out_error_o (out_error),
+      .mismatch_o  (mask_mismatch)
+  );
+
+  // energy sum of the unmasked channels of the word in the energy registers
+  assign energy_dead = dead_mask[side2_q.quarter*LanesPerWord+:LanesPerWord];
+
   always_comb begin
     word_sum_d = '0;
     for (int j = 0; j < LanesPerWord; j++) begin
-      word_sum_d += WordSumWidth'(lane_energy[j]);
+      word_sum_d += WordSumWidth'(energy_dead[j] ? '0 : lane_energy[j]);
     end
   end
 
@@ -323,8 +336,18 @@ module bz_capture
       .error_o(word_sum_error)
   );
 
+  bz_par_reg #(
+      .Width(WordSumWidth)
+  ) u_word_sum_delay_reg (
+      .clk_i  (clk_i),
+      .en_i   (1'b1),
+      .d_i    (word_sum_q),
+      .q_o    (word_sum_delay_q),
+      .error_o(word_sum_delay_error)
+  );
+
   assign esum_acc_d = ((side4_q.quarter == FirstQuarter) ? '0 : esum_acc_q)
-      + EsumRawWidth'(word_sum_q);
+      + EsumRawWidth'(word_sum_delay_q);
 
   bz_par_reg #(
       .Width(EsumRawWidth)
@@ -346,17 +369,19 @@ module bz_capture
       .error_o(esum_error)
   );
 
-  // parity hits per stage
+  // Parity hits, each in the stage of the word that its register holds. The activation
+  // register holds the next slot's word 0 in the cycle after word 3, so its hit there
+  // belongs to the next slot.
   assign pedestal_hit = side1.valid && |pedestal_fail;
   assign gain_hit = side1.valid && |gain_fail;
-  assign threshold_hit = side2_q.valid && |threshold_fail;
-  assign scale_hit = side3_q.valid && scale_error[0];
-  assign hit1 = pedestal_hit || gain_hit || (side1.valid && |input_error);
-  assign hit2 = threshold_hit || (side2_q.valid && |product_error);
-  assign hit3_raw = side3_q.valid && |energy_error;
-  assign hit3 = hit3_raw || scale_hit;
-  assign hit4 = side4_q.valid && (|scaled_error || word_sum_error);
-  assign hit5 = side5_q.valid && (|act_error || esum_acc_error);
+  assign threshold_hit = side1.valid && |threshold_fail;
+  assign scale_hit = side2_q.valid && scale_error[0];
+  assign hit1 = pedestal_hit || gain_hit || threshold_hit || (side1.valid && |input_error);
+  assign hit2_raw = side2_q.valid && |energy_error;
+  assign hit2 = hit2_raw || scale_hit;
+  assign hit3 = side3_q.valid && (|act_error || |raw_delay_error || word_sum_error);
+  assign hit4 = side4_q.valid && (hold_error || |raw_error || word_sum_delay_error);
+  assign hit5 = side5_q.valid && (out_error || esum_acc_error);
 
   // side-band pipeline
   always_comb begin
@@ -366,11 +391,11 @@ module bz_capture
 
     side3_d = side2_q;
     side3_d.act_suspect = side2_q.act_suspect || hit2;
-    side3_d.raw_suspect = side2_q.raw_suspect || hit2 || config_now;
+    side3_d.raw_suspect = side2_q.raw_suspect || hit2_raw || config_now;
 
     side4_d = side3_q;
     side4_d.act_suspect = side3_q.act_suspect || hit3;
-    side4_d.raw_suspect = side3_q.raw_suspect || hit3_raw || config_now;
+    side4_d.raw_suspect = side3_q.raw_suspect || hit3 || config_now;
 
     side5_d = side4_q;
     side5_d.act_suspect = side4_q.act_suspect || hit4;
@@ -522,7 +547,7 @@ module bz_capture
     end else if (threshold_hit) begin
       param_hit_d.valid = 1'b1;
       param_hit_d.addr = ParamAddrWidth'(ParamZsThresholdBase)
-          + ParamAddrWidth'({side2_q.quarter, threshold_first});
+          + ParamAddrWidth'({side1.quarter, threshold_first});
     end else if (scale_hit) begin
       param_hit_d.valid = 1'b1;
       param_hit_d.addr  = ParamAddrWidth'(ParamScaleAddr);
@@ -564,7 +589,8 @@ module bz_capture
     events_o = '0;
     events_o.framing_error = framing_valid_o && !frame_ok;
     events_o.parity_hit = hit1 || hit2 || hit3 || hit4 || hit5 || (esum_valid_o && esum_error);
-    events_o.tmr_mismatch = |mismatch || |select_mismatch || |shift_mismatch || |bank_mismatch;
+    events_o.tmr_mismatch = |mismatch || |select_mismatch || |shift_mismatch || |bank_mismatch
+        || mask_mismatch;
   end
 
   logic unused_inputs;
@@ -580,7 +606,6 @@ module bz_capture
           cfg_i.dec_dense_shift,
           cfg_i.dec_conv_shift,
           cfg_i.shape,
-          cfg_i.dead_mask,
           slot_i.count,
           slot_i.period[PeriodWidth-1:PeriodLowWidth],
           side5_q.row
@@ -629,9 +654,30 @@ module bz_capture
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
                    side1.valid |-> input_quarter == {LanesPerWord{side1.quarter}});
 
-  a_product_quarter :
+  a_hold_quarter :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-                   side2_q.valid |-> product_quarter == {LanesPerWord{side2_q.quarter}});
+                   side4_q.valid |-> u_mask.hold_quarter == side4_q.quarter);
+
+  // a parity hit flags the slot of the word that its register holds
+  a_act_hit_owner :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   side3_q.valid && |act_error |-> ##2 act_valid_o && act_suspect_o
+                   && act_quarter_o == $past(side3_q.quarter, 2));
+
+  a_act_hit_next_slot :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   side3_q.valid && side3_q.quarter == FirstQuarter && |act_error
+                   |=> side4_q.act_suspect && side4_q.raw_suspect
+                   && side5_q.act_suspect == $past(side4_q.act_suspect || hit4));
+
+  a_hold_hit_owner :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   side4_q.valid && hold_error |=> act_valid_o && act_suspect_o
+                   && act_quarter_o == $past(side4_q.quarter));
+
+  a_out_hit_owner :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   side5_q.valid && out_error |-> act_suspect_o && slot_flags_d.raw_suspect);
 
   a_framing_once :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)

@@ -13,10 +13,10 @@ module bz_capture_lane
     output logic [     SampleWidth-1:0] raw_o,
     output logic [        ActWidth-1:0] act_o,
     output logic                        input_error_o,
-    output logic                        product_error_o,
     output logic                        energy_error_o,
-    output logic                        scaled_error_o,
     output logic                        act_error_o,
+    output logic                        raw_delay_error_o,
+    output logic                        raw_error_o,
     output logic                        shift_mismatch_o
 );
 
@@ -28,33 +28,24 @@ module bz_capture_lane
   localparam logic [ActWidth-1:0] ActMax = '1;
 
   typedef struct packed {
-    logic [SampleWidth-1:0]  diff;
-    logic [ProductWidth-1:0] gained;
-  } product_t;
-
-  typedef struct packed {
-    logic [EnergyWidth-1:0] energy;
     logic [SampleWidth-1:0] raw;
+    logic [EnergyWidth-1:0] energy;
   } energy_t;
 
-  typedef struct packed {
-    logic [ScaledWidth-1:0] scaled;
-    logic [SampleWidth-1:0] raw;
-  } scaled_t;
-
   logic [SampleWidth-1:0] sample_q;
-  product_t product_d;
-  product_t product_q;
   energy_t energy_d;
   energy_t energy_q;
-  scaled_t scaled_d;
-  scaled_t scaled_q;
   logic [ActWidth-1:0] act_d;
+  logic [SampleWidth-1:0] raw_delay_q;
   logic [ShiftWidth-1:0] act_shift_q;
 
+  logic below;
+  logic [SampleWidth-1:0] difference;
+  logic [SampleWidth-1:0] diff;
   logic [ShiftedWidth-1:0] shifted;
   logic [EnergyWidth-1:0] energy_clamped;
   logic keep;
+  logic [ScaledWidth-1:0] scaled;
   logic [RoundWidth-1:0] half_shifted;
   logic [RoundWidth-1:0] rounded;
 
@@ -69,55 +60,31 @@ module bz_capture_lane
       .error_o(input_error_o)
   );
 
-  // pedestal and gain
+  // pedestal, gain, saturation and zero suppression
   always_comb begin
-    product_d.diff   = (sample_q > pedestal_i) ? sample_q - pedestal_i : '0;
-    product_d.gained = ProductWidth'(product_d.diff) * ProductWidth'(gain_i);
-  end
-
-  bz_par_reg #(
-      .Width($bits(product_t))
-  ) u_product_reg (
-      .clk_i  (clk_i),
-      .en_i   (1'b1),
-      .d_i    (product_d),
-      .q_o    (product_q),
-      .error_o(product_error_o)
-  );
-
-  // saturation and zero suppression
-  always_comb begin
-    shifted = product_q.gained[ProductWidth-1:GainShift];
+    {below, difference} = {1'b0, sample_q} - {1'b0, pedestal_i};
+    diff = below ? '0 : difference;
+    shifted = ShiftedWidth'((ProductWidth'(diff) * ProductWidth'(gain_i)) >> GainShift);
     energy_clamped = (shifted > ShiftedWidth'(EnergyMax)) ? EnergyMax : shifted[EnergyWidth-1:0];
-    keep = energy_clamped >= threshold_i;
+
+    // No threshold exceeds the clamp value, so the unclamped energy is compared, which
+    // keeps the clamp off the path to the register.
+    keep = shifted >= ShiftedWidth'(threshold_i);
     energy_d.energy = keep ? energy_clamped : '0;
-    energy_d.raw = keep ? product_q.diff : '0;
+    energy_d.raw = keep ? diff : '0;
   end
 
+  // The energy has a parity bit of its own, which keeps the parity tree short on the
+  // lane's longest path.
   bz_par_reg #(
-      .Width($bits(energy_t))
+      .Width     ($bits(energy_t)),
+      .GroupWidth(EnergyWidth)
   ) u_energy_reg (
       .clk_i  (clk_i),
       .en_i   (1'b1),
       .d_i    (energy_d),
       .q_o    (energy_q),
       .error_o(energy_error_o)
-  );
-
-  // module scale
-  always_comb begin
-    scaled_d.scaled = ScaledWidth'(energy_q.energy) * ScaledWidth'(scale_i);
-    scaled_d.raw = energy_q.raw;
-  end
-
-  bz_par_reg #(
-      .Width($bits(scaled_t))
-  ) u_scaled_reg (
-      .clk_i  (clk_i),
-      .en_i   (1'b1),
-      .d_i    (scaled_d),
-      .q_o    (scaled_q),
-      .error_o(scaled_error_o)
   );
 
   // Own copy of the shift setting, one cycle behind it, to keep the setting's net short
@@ -133,10 +100,11 @@ module bz_capture_lane
       .mismatch_o(shift_mismatch_o)
   );
 
-  // Shift in one extra low bit so that bit 0 of the result is the rounding bit.
+  // Scale, then shift in one extra low bit so that bit 0 of the result is the rounding bit.
   // This also covers shifts past the operand width without an out-of-range index.
   always_comb begin
-    half_shifted = {scaled_q.scaled, 1'b0} >> act_shift_q;
+    scaled = ScaledWidth'(energy_q.energy) * ScaledWidth'(scale_i);
+    half_shifted = {scaled, 1'b0} >> act_shift_q;
     rounded = (half_shifted >> 1) + RoundWidth'(half_shifted[0]);
     act_d = (rounded > RoundWidth'(ActMax)) ? ActMax : rounded[ActWidth-1:0];
   end
@@ -151,8 +119,28 @@ module bz_capture_lane
       .error_o(act_error_o)
   );
 
+  // raw value, delayed to the buffer write
+  bz_par_reg #(
+      .Width(SampleWidth)
+  ) u_raw_delay_reg (
+      .clk_i  (clk_i),
+      .en_i   (1'b1),
+      .d_i    (energy_q.raw),
+      .q_o    (raw_delay_q),
+      .error_o(raw_delay_error_o)
+  );
+
+  bz_par_reg #(
+      .Width(SampleWidth)
+  ) u_raw_reg (
+      .clk_i  (clk_i),
+      .en_i   (1'b1),
+      .d_i    (raw_delay_q),
+      .q_o    (raw_o),
+      .error_o(raw_error_o)
+  );
+
   assign energy_o = energy_q.energy;
-  assign raw_o = scaled_q.raw;
 
 `ifndef SYNTHESIS
   // a zero-suppressed channel carries neither energy nor raw value
