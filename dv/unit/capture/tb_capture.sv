@@ -105,6 +105,7 @@ module tb_capture;
   int s_injected_quarter[History];
   bit s_injected_raw[History];
   bit s_esum_injected[History];
+  bit neighbor_slot[longint];
 
   // drive values for the next cycle
   logic drive_valid = 1'b0;
@@ -112,6 +113,7 @@ module tb_capture;
   word_t drive_data = '0;
   logic drive_run = 1'b0;
   logic [ShiftWidth-1:0] drive_act_shift = ActShiftReset;
+  logic [NumChannels-1:0] drive_dead_mask = '0;
 
   // coverage of the directed cases
   int unsigned n_value = 0;
@@ -136,6 +138,16 @@ module tb_capture;
   int unsigned n_buffer = 0;
   int unsigned n_upset = 0;
   int unsigned n_tmr_upset = 0;
+  int unsigned n_masked = 0;
+  int unsigned n_live[5];
+  int unsigned n_masked_row[GridSize];
+  int unsigned n_masked_edge[4];
+  int unsigned n_lower_next = 0;
+  int unsigned n_upper_previous = 0;
+  int unsigned n_esum_masked = 0;
+  int unsigned n_owner_upset = 0;
+  int unsigned n_neighbor_act = 0;
+  int unsigned n_neighbor_raw = 0;
 
   // watchdog
   always @(posedge clk) begin
@@ -191,6 +203,56 @@ module tb_capture;
     value = longint'(e) * longint'(scale);
     if (k > 0) value = (value + (longint'(1) <<< (k - 1))) >>> k;
     return (value > ActMax) ? ActMax : int'(value);
+  endfunction
+
+  // activations of every channel of slot s, before masking
+  function automatic void slot_acts(input longint s, output int unsigned acts[NumChannels]);
+    for (int w = 0; w < WordsPerFrame; w++) begin
+      word_t data;
+      data = h_data[int'((lock_cycle+4*s+w)%History)];
+      for (int j = 0; j < LanesPerWord; j++) begin
+        acts[w*LanesPerWord+j] = act_of(energy_of(data[j], w * LanesPerWord + j), cfg.act_shift);
+      end
+    end
+  endfunction
+
+  // rounded mean of the live neighbours by true division, with coverage
+  function automatic int unsigned replaced_of(input int unsigned acts[NumChannels],
+                                              input int unsigned c, input bit count);
+    int row;
+    int column;
+    int sum;
+    int live;
+    int row_step[4];
+    int column_step[4];
+    row_step = '{-1, 1, 0, 0};
+    column_step = '{0, 0, -1, 1};
+    row = c / GridSize;
+    column = c % GridSize;
+    sum = 0;
+    live = 0;
+    for (int k = 0; k < 4; k++) begin
+      int r;
+      int x;
+      r = row + row_step[k];
+      x = column + column_step[k];
+      if (r >= 0 && r < GridSize && x >= 0 && x < GridSize && !cfg.dead_mask[r*GridSize+x]) begin
+        sum += acts[r*GridSize+x];
+        live++;
+        if (count && k == 1 && row % 2 == 1) n_lower_next++;
+        if (count && k == 0 && row % 2 == 0) n_upper_previous++;
+      end
+    end
+    if (count) begin
+      n_masked++;
+      n_live[live]++;
+      n_masked_row[row]++;
+      if (row == 0) n_masked_edge[0]++;
+      if (row == GridSize - 1) n_masked_edge[1]++;
+      if (column == 0) n_masked_edge[2]++;
+      if (column == GridSize - 1) n_masked_edge[3]++;
+    end
+    return (live == 0) ? 0 : (2 * sum + live) / (2 * live);
   endfunction
 
   function automatic int unsigned crossing_of(input longint s);
@@ -264,6 +326,7 @@ module tb_capture;
       end else if (s_injected_quarter[si] < 0 && !any_in(base + 4 * s - 1, 1)) begin
         check(!act_suspect, $sformatf("act suspect on a clean slot %0d", s));
         n_clean_suspect++;
+        if (neighbor_slot.exists(s) && q == 3) n_neighbor_act++;
       end else if (s_injected_quarter[si] < 0 && stable_since(base + 4 * s - 1)) begin
         bit expected;
         expected = 1'b0;
@@ -274,13 +337,22 @@ module tb_capture;
       end
       if (s_frame[si] && s_injected_quarter[si] < 0 && stable_since(base + 4 * s - 1)) begin
         word_t data;
+        int unsigned acts[NumChannels];
         data = h_data[int'((base+4*s+q)%History)];
+        slot_acts(s, acts);
         for (int j = 0; j < LanesPerWord; j++) begin
           int unsigned c;
           int unsigned e;
           int unsigned expected;
           c = q * LanesPerWord + j;
           e = energy_of(data[j], c);
+          n_value++;
+          if (cfg.dead_mask[c]) begin
+            expected = replaced_of(acts, c, 1'b1);
+            check(act[j] == ActWidth'(expected), $sformatf(
+                  "masked channel %0d: %0d, expected %0d", c, act[j], expected));
+            continue;
+          end
           expected = act_of(e, cfg.act_shift);
           check(act[j] == ActWidth'(expected), $sformatf(
                 "act channel %0d: %0d, expected %0d (x %0d ped %0d gain %0d zs %0d scale %0d shift %0d)",
@@ -294,7 +366,6 @@ module tb_capture;
                 scale,
                 cfg.act_shift
                 ));
-          n_value++;
           if (energy_unsuppressed(data[j], c) == EnergyMax) n_saturated++;
           if (data[j] < pedestal[c]) n_pedestal_above++;
           if (gain[c] == 0 && data[j] > pedestal[c]) n_gain_zero++;
@@ -365,8 +436,11 @@ module tb_capture;
         for (int w = 0; w < WordsPerFrame; w++) begin
           word_t data;
           data = h_data[int'((base+4*s+w)%History)];
-          for (int j = 0; j < LanesPerWord; j++)
-          expected += energy_of(data[j], w * LanesPerWord + j);
+          for (int j = 0; j < LanesPerWord; j++) begin
+            if (!cfg.dead_mask[w*LanesPerWord+j])
+              expected += energy_of(data[j], w * LanesPerWord + j);
+            else if (energy_of(data[j], w * LanesPerWord + j) > 0) n_esum_masked++;
+          end
         end
         check(esum == EsumRawWidth'(expected), $sformatf("esum %0d, expected %0d", esum, expected));
         n_esum++;
@@ -392,6 +466,7 @@ module tb_capture;
         check(lb_meta_wr.meta.raw_suspect, $sformatf("raw suspect after an upset, slot %0d", s));
       end else if (!any_in(base + 4 * s - 1, 2)) begin
         check(!lb_meta_wr.meta.raw_suspect, $sformatf("raw suspect on a clean slot %0d", s));
+        if (neighbor_slot.exists(s)) n_neighbor_raw++;
       end else if (stable_since(base + 4 * s - 1)) begin
         bit expected;
         expected = 1'b0;
@@ -444,8 +519,9 @@ module tb_capture;
     if (write_queue.size() > 0) write_taking = write_queue.pop_front();
     param_wr = write_taking;
 
-    if (cfg.act_shift != drive_act_shift) cfg_gen++;
+    if (cfg.act_shift != drive_act_shift || cfg.dead_mask != drive_dead_mask) cfg_gen++;
     cfg.act_shift = drive_act_shift;
+    cfg.dead_mask = drive_dead_mask;
     cfg.run = drive_run;
     fe_valid = drive_valid;
     fe_first = drive_first;
@@ -523,6 +599,20 @@ module tb_capture;
     return data;
   endfunction
 
+  function automatic logic [NumChannels-1:0] random_mask(input int unsigned count);
+    logic [NumChannels-1:0] mask;
+    mask = '0;
+    while ($countones(mask) < count) mask[$urandom_range(NumChannels-1)] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic logic [NumChannels-1:0] mask_of(input int channels[$]);
+    logic [NumChannels-1:0] mask;
+    mask = '0;
+    foreach (channels[i]) mask[channels[i]] = 1'b1;
+    return mask;
+  endfunction
+
   task automatic send_slot(input slot_kind_e kind, input word_t words[WordsPerFrame]);
     int unsigned missing;
     missing = $urandom_range(3);
@@ -580,52 +670,70 @@ module tb_capture;
     queue_write(ParamScaleAddr, $urandom_range(255));
   endtask
 
-  // upsets, flipped just after an edge so the register holds them for one cycle
-  task automatic upset_datapath(input int unsigned which);
-    longint t;
+  // datapath registers, each with the stage of the word that it holds
+  function automatic int unsigned stage_of(input int unsigned which);
+    case (which)
+      0: return 1;
+      1: return 2;
+      2, 3, 7: return 3;
+      4, 5, 8: return 4;
+      default: return 5;
+    endcase
+  endfunction
+
+  task automatic flip_datapath(input int unsigned which);
+    case (which)
+      0: dut.g_lane[5].u_lane.u_input_reg.data_q[3] = !dut.g_lane[5].u_lane.u_input_reg.data_q[3];
+      1: dut.g_lane[9].u_lane.u_energy_reg.data_q[5] = !dut.g_lane[9].u_lane.u_energy_reg.data_q[5];
+      2: dut.g_lane[0].u_lane.u_act_reg.data_q[5] = !dut.g_lane[0].u_lane.u_act_reg.data_q[5];
+      3: begin
+        dut.g_lane[15].u_lane.u_raw_delay_reg.data_q[10] =
+            !dut.g_lane[15].u_lane.u_raw_delay_reg.data_q[10];
+      end
+      4: dut.g_lane[2].u_lane.u_raw_reg.data_q[1] = !dut.g_lane[2].u_lane.u_raw_reg.data_q[1];
+      5: dut.u_mask.g_lane[11].u_hold_reg.data_q[6] = !dut.u_mask.g_lane[11].u_hold_reg.data_q[6];
+      6: dut.u_mask.g_lane[4].u_out_reg.data_q[0] = !dut.u_mask.g_lane[4].u_out_reg.data_q[0];
+      7: dut.u_word_sum_reg.data_q[2] = !dut.u_word_sum_reg.data_q[2];
+      8: dut.u_word_sum_delay_reg.parity_q[0] = !dut.u_word_sum_delay_reg.parity_q[0];
+      default: dut.u_esum_acc_reg.data_q[4] = !dut.u_esum_acc_reg.data_q[4];
+    endcase
+  endtask
+
+  // the slot whose word the register holds is suspect from that word on
+  task automatic record_upset(input int unsigned stage);
     longint word_cycle;
     longint s;
-    int unsigned stage;
-    @(posedge clk);
-    #2;
-    case (which)
-      0: begin
-        stage = 1;
-        dut.g_lane[5].u_lane.u_input_reg.data_q[3] = !dut.g_lane[5].u_lane.u_input_reg.data_q[3];
-      end
-      1: begin
-        stage = 2;
-        dut.g_lane[9].u_lane.u_product_reg.data_q[7] = !dut.g_lane[9].u_lane.u_product_reg.data_q[7];
-      end
-      2: begin
-        stage = 3;
-        dut.g_lane[0].u_lane.u_energy_reg.data_q[20] = !dut.g_lane[0].u_lane.u_energy_reg.data_q[20];
-      end
-      3: begin
-        stage = 4;
-        dut.g_lane[15].u_lane.u_scaled_reg.data_q[30] = !dut.g_lane[15].u_lane.u_scaled_reg.data_q[30];
-      end
-      4: begin
-        stage = 5;
-        dut.g_lane[2].u_lane.u_act_reg.data_q[1] = !dut.g_lane[2].u_lane.u_act_reg.data_q[1];
-      end
-      5: begin
-        stage = 4;
-        dut.u_word_sum_reg.data_q[2] = !dut.u_word_sum_reg.data_q[2];
-      end
-      default: begin
-        stage = 5;
-        dut.u_esum_acc_reg.data_q[4] = !dut.u_esum_acc_reg.data_q[4];
-      end
-    endcase
-    t = cycle;
     h_upset[cycle%History] = 1'b1;
-    word_cycle = t - stage;
+    word_cycle = cycle - stage;
     s = (word_cycle - lock_cycle) / 4;
     if (s_injected_quarter[int'(s%History)] < 0) begin
       s_injected_quarter[int'(s%History)] = int'((word_cycle - lock_cycle) % 4);
     end
     s_injected_raw[int'(s%History)] = 1'b1;
+  endtask
+
+  // upsets, flipped just after an edge so the register holds them for one cycle
+  task automatic upset_datapath(input int unsigned which);
+    @(posedge clk);
+    #2;
+    flip_datapath(which);
+    record_upset(stage_of(which));
+  endtask
+
+  // an upset while the register holds word q of slot s, whose neighbours must stay clean
+  task automatic upset_word(input int unsigned which, input longint s, input int unsigned q);
+    longint t;
+    neighbor_slot[s-1] = 1'b1;
+    neighbor_slot[s+1] = 1'b1;
+    t = lock_cycle + 4 * s + q + stage_of(which);
+    do begin
+      @(posedge clk);
+      #2;
+    end while (cycle < t);
+    check(cycle == t, $sformatf("upset of register %0d missed cycle %0d", which, t));
+    flip_datapath(which);
+    record_upset(stage_of(which));
+    n_owner_upset++;
   endtask
 
   // the energy-sum output register, flipped while it is read
@@ -662,9 +770,27 @@ module tb_capture;
         dut.g_select[3].u_input_quarter.g_copy[0].value_q[1] =
             !dut.g_select[3].u_input_quarter.g_copy[0].value_q[1];
       end
-      12: begin
-        dut.g_select[12].u_product_quarter.g_copy[2].value_q[0] =
-            !dut.g_select[12].u_product_quarter.g_copy[2].value_q[0];
+      12, 13, 14: begin
+        int unsigned b;
+        b = $urandom_range(NumChannels - 1);
+        case (which)
+          12: begin
+            dut.u_mask.u_dead_mask.g_copy[0].value_q[b] =
+                !dut.u_mask.u_dead_mask.g_copy[0].value_q[b];
+          end
+          13: begin
+            dut.u_mask.u_dead_mask.g_copy[1].value_q[b] =
+                !dut.u_mask.u_dead_mask.g_copy[1].value_q[b];
+          end
+          default: begin
+            dut.u_mask.u_dead_mask.g_copy[2].value_q[b] =
+                !dut.u_mask.u_dead_mask.g_copy[2].value_q[b];
+          end
+        endcase
+      end
+      15: begin
+        dut.u_mask.u_hold_quarter.g_copy[1].value_q[0] =
+            !dut.u_mask.u_hold_quarter.g_copy[1].value_q[0];
       end
       default: begin
         dut.g_lane[7].u_lane.u_act_shift.g_copy[1].value_q[3] =
@@ -781,6 +907,36 @@ module tb_capture;
     queue_write(ParamScaleAddr, 200);
     settle();
 
+    // Dead-channel masks: corners, edges, rows 1, 3 and 5 (lower neighbour in the next
+    // word), rows 2, 4 and 6 (upper neighbour in the previous word), adjacent channels,
+    // no live neighbour, whole rows, then random masks. The shift keeps activations
+    // mostly below saturation.
+    load_random_params();
+    drive_act_shift = 16;
+    settle();
+    begin
+      logic [NumChannels-1:0] masks[$];
+      masks.push_back(mask_of('{0, 7, 56, 63}));
+      masks.push_back(mask_of('{3, 60, 32, 31}));
+      masks.push_back(mask_of('{10, 29, 46}));
+      masks.push_back(mask_of('{17, 36, 51}));
+      masks.push_back(mask_of('{27, 28, 13, 21, 40, 48}));
+      masks.push_back(mask_of('{35, 27, 43, 34, 36}));
+      masks.push_back(64'hFF << 24);
+      masks.push_back(64'hFF | (64'hFF << 56));
+      masks.push_back({8{8'h01}});
+      masks.push_back({8{8'h80}});
+      masks.push_back('1);
+      for (int i = 0; i < 4; i++) masks.push_back(random_mask(8));
+      for (int i = 0; i < 6; i++) masks.push_back({$urandom, $urandom});
+      foreach (masks[i]) begin
+        drive_dead_mask = masks[i];
+        repeat (6) send_random(SlotFrame);
+      end
+    end
+    drive_act_shift = ActShiftReset;
+    settle();
+
     // framing faults
     for (int i = 0; i < 12; i++) begin
       send_random(slot_kind_e'(1 + (i % 5)));
@@ -832,9 +988,28 @@ module tb_capture;
     end
 
     // upsets in datapath registers
-    for (int i = 0; i < 14; i++) begin
-      send_with_upset(i % 7);
+    drive_dead_mask = random_mask(16);
+    for (int i = 0; i < 20; i++) begin
+      send_with_upset(i % 10);
       repeat (3) send_random(SlotFrame);
+    end
+
+    // Every register at words 0, 1 and 3 of a slot, with a masked channel in every row.
+    // The activation register holds word 0 in the cycle after the previous slot's word 3.
+    drive_dead_mask = '0;
+    for (int r = 0; r < GridSize; r++) drive_dead_mask[r*GridSize+(r*3+1)%GridSize] = 1'b1;
+    repeat (2) send_random(SlotFrame);
+    for (int which = 0; which < 10; which++) begin
+      for (int k = 0; k < 3; k++) begin
+        longint s;
+        check((cycle + 1 - lock_cycle) % 4 == 0, "targeted upset starts at a slot boundary");
+        s = (cycle + 1 - lock_cycle) / 4 + 1;
+        fork
+          repeat (4) send_random(SlotFrame);
+          upset_word(which, s, (k == 2) ? 3 : k);
+        join
+        send_random(SlotFrame);
+      end
     end
 
     // the energy-sum register, read without an activation behind it
@@ -845,13 +1020,15 @@ module tb_capture;
       join
     end
 
-    // one copy of each triplicated register
-    for (int i = 0; i < 28; i++) begin
+    // one copy of each triplicated register, with a mask in use
+    drive_dead_mask = random_mask(12);
+    repeat (2) send_random(SlotFrame);
+    for (int i = 0; i < 34; i++) begin
       fork
         repeat (2) send_random(SlotFrame);
         begin
           repeat ($urandom_range(5)) @(posedge clk);
-          upset_tmr(i % 14);
+          upset_tmr(i % 17);
         end
       join
     end
@@ -870,6 +1047,12 @@ module tb_capture;
     $display("framing errors %0d, raw suspect config %0d parity %0d, act suspect parity %0d",
              n_framing_error, n_raw_suspect_config, n_raw_suspect_parity, n_act_suspect_parity);
     $display("clean suspect checks %0d, upset checks %0d", n_clean_suspect, n_upset);
+    $display("targeted upsets %0d, clean neighbours act %0d raw %0d", n_owner_upset,
+             n_neighbor_act, n_neighbor_raw);
+    $display("masked values %0d, live neighbours 0-4: %0d %0d %0d %0d %0d", n_masked, n_live[0],
+             n_live[1], n_live[2], n_live[3], n_live[4]);
+    $display("lower neighbour in the next word %0d, upper in the previous %0d, masked energies %0d",
+             n_lower_next, n_upper_previous, n_esum_masked);
 
     // every directed case must have been checked
     check(n_value > 0 && n_buffer > 0 && n_esum > 0 && n_meta > 0, "value checks ran");
@@ -882,7 +1065,17 @@ module tb_capture;
     check(n_framing_error >= 12, "framing faults checked");
     check(n_raw_suspect_config > 0 && n_raw_suspect_parity > 0, "raw suspect checked");
     check(n_act_suspect_parity > 0 && n_clean_suspect > 0, "act suspect checked");
-    check(n_upset > 0 && n_tmr_upset >= 28, "upsets checked");
+    check(n_upset > 0 && n_tmr_upset >= 34, "upsets checked");
+    check(n_owner_upset == 30, "every targeted upset landed");
+    check(n_neighbor_act == 2 * n_owner_upset && n_neighbor_raw == 2 * n_owner_upset,
+          "both neighbours of every targeted upset checked clean");
+    for (int n = 0; n <= 4; n++)
+    check(n_live[n] > 0, $sformatf("masked with %0d live neighbours", n));
+    for (int r = 0; r < GridSize; r++)
+    check(n_masked_row[r] > 0, $sformatf("masked in row %0d", r));
+    for (int e = 0; e < 4; e++) check(n_masked_edge[e] > 0, $sformatf("masked at edge %0d", e));
+    check(n_lower_next > 0 && n_upper_previous > 0, "neighbours across words");
+    check(n_esum_masked > 0, "masked energy left out of the sum");
 
     if (errors > 0) $fatal(1, "%0d errors in %0d checks", errors, checks);
     $display("TEST PASSED (%0d checks)", checks);

@@ -4,6 +4,7 @@ rtl/common/bz_par_reg.sv
 rtl/common/bz_rst_vote.sv
 rtl/encoder/bz_param_bank.sv
 rtl/encoder/bz_capture_lane.sv
+rtl/encoder/bz_capture_mask.sv
 rtl/encoder/bz_capture.sv
 rtl/encoder/bz_conv_filter.sv
 rtl/encoder/bz_conv.sv

@@ -244,7 +244,7 @@ module tb_model;
     bit [7:0] expected_reset[bit [7:0]];
     expected_reset = '{
         8'h00: 8'hB2,
-        8'h01: 8'h03,
+        8'h01: 8'h04,
         8'h02: 8'h00,
         8'h03: 8'h00,
         8'h08: 8'd64,
@@ -265,7 +265,9 @@ module tb_model;
         8'h50: 8'h00,
         8'h51: 8'h00,
         8'h52: 8'hFF,
-        8'h53: 8'h07
+        8'h53: 8'h07,
+        8'h54: 8'h00,
+        8'h5B: 8'h00
     };
     foreach (expected_reset[address]) begin
       regs.i2c_write(address, none);
