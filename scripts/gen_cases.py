@@ -4,6 +4,13 @@
 The files in dv/tests/cases are written by this script and committed with it. Running
 "scripts/gen_cases.py" with its defaults (--out dv/tests/cases --seed 2026) reproduces
 every one of them byte for byte.
+
+The mask sets run the same frames under several dead-channel masks. Each mask has a
+settings file of its own, settings_<set>_<mask>.txt, whose dead_mask line holds DEAD_MASK
+as one 64-bit number in 16 hex digits, bit c for channel c (so channel 63 is the top bit
+of the first digit). The expected files of a mask set hold one line per frame and mask,
+mask by mask in the order of MASKS. A settings file without a dead_mask line means a mask
+of 0.
 """
 
 import argparse
@@ -43,6 +50,32 @@ SHAPE_SETS = {
     "k1": {"stride": 2, "filters": 8, "latents": 1, "dec_filters": 1, "mode": 0b0111},
 }
 SHAPE_FRAMES = 160
+
+# Dead-channel masks as lists of channels (8 x row + column). Rows 1, 3 and 5 take their
+# lower neighbor from the next word and rows 2, 4 and 6 their upper one from the word
+# before. Channel 56 of "adjacent" keeps one live neighbor and channel 45 of "isolated"
+# none. The random mask is drawn from the set's generator.
+MASKS = {
+    "corners": [0, 7, 56, 63],
+    "edges": [3, 15, 16, 32, 47, 61],
+    "odd_rows": [11, 29, 42],
+    "even_rows": [20, 38, 49],
+    "adjacent": [27, 28, 30, 38, 56, 57],
+    "isolated": [37, 44, 45, 46, 53],
+    "row": list(range(24, 32)),
+    "random": None,
+}
+RANDOM_MASK_CHANNELS = 8
+
+# Mask sets, with the shape and words drawn as for the shape sets. The decoder runs in
+# every set. Masks alternate between the two modes, so that each anomaly bit shows its
+# distance bit under one mask and its reconstruction bit under the next.
+MASK_SETS = {
+    "mask": dict(RESET_SHAPE),
+    "mask_s1f2k16": {"stride": 1, "filters": 2, "latents": 16, "dec_filters": 8},
+}
+MASK_MODES = (0b0100, 0b0001)
+MASK_FRAMES = 120
 
 
 def rshift_round(value, shift):
@@ -126,8 +159,44 @@ def unpack(words):
     }
 
 
-def encode(samples, words, shifts, shape=RESET_SHAPE):
-    """Integer encoder on a batch of frames, samples shaped (frames, 64)."""
+def mask_channels(mask):
+    """Boolean vector of the 64 channels that a DEAD_MASK value masks."""
+    return np.array([(int(mask) >> c) & 1 for c in range(64)], dtype=bool)
+
+
+def mask_value(channels):
+    return sum(1 << c for c in set(channels))
+
+
+def live_neighbors(mask):
+    """Count n of live neighbors of every channel, as an 8x8 grid."""
+    live = np.pad(~mask_channels(mask).reshape(8, 8), 1)
+    return (live[:-2, 1:-1].astype(np.int64) + live[2:, 1:-1] + live[1:-1, :-2]
+            + live[1:-1, 2:])
+
+
+def interpolate(act, mask):
+    """Activations with every masked channel replaced by (2S + n) div (2n) of its n live
+    neighbors (sum S of their own activations), and by 0 when n is 0."""
+    masked = mask_channels(mask).reshape(8, 8)
+    live = np.pad(~masked, 1)
+    grid = np.pad(np.asarray(act, dtype=np.int64).reshape(-1, 8, 8), ((0, 0), (1, 1), (1, 1)))
+    total = np.zeros((grid.shape[0], 8, 8), dtype=np.int64)
+    count = np.zeros((8, 8), dtype=np.int64)
+    for row, col in ((0, 1), (2, 1), (1, 0), (1, 2)):
+        neighbor = live[row:row + 8, col:col + 8]
+        total += grid[:, row:row + 8, col:col + 8] * neighbor
+        count += neighbor
+    replaced = np.where(count > 0, (2 * total + count) // np.maximum(2 * count, 1), 0)
+    return np.where(masked, replaced, grid[:, 1:9, 1:9]).reshape(-1, 64), total.reshape(-1, 64)
+
+
+def encode(samples, words, shifts, shape=RESET_SHAPE, mask=0):
+    """Integer encoder on a batch of frames, samples shaped (frames, 64).
+
+    "act" is the activation grid after the dead-channel mask, the one the convolution and
+    the decoder read, and "live_act" the activations before it.
+    """
     p = unpack(words)
     x = np.asarray(samples, dtype=np.int64)
     d = np.clip(x - p["ped"], 0, None)
@@ -135,8 +204,9 @@ def encode(samples, words, shifts, shape=RESET_SHAPE):
     keep = e >= p["zs"]
     e = np.where(keep, e, 0)
     raw = np.where(keep, d, 0)
-    act = np.minimum(rshift_round(e * p["scale"], shifts["act"]), 255)
-    esum_raw = e.sum(axis=1)
+    live_act = np.minimum(rshift_round(e * p["scale"], shifts["act"]), 255)
+    act, neighbor_sum = interpolate(live_act, mask)
+    esum_raw = np.where(mask_channels(mask)[None, :], 0, e).sum(axis=1)
     esum = np.minimum(esum_raw >> shifts["esum"], 1023)
 
     # every filter at every centre 0 to 7 with padding 1, then the shape picks its outputs
@@ -161,8 +231,9 @@ def encode(samples, words, shifts, shape=RESET_SHAPE):
     latent = np.clip(rshift_round(z, shifts["dense"]), -32, 31)
     score = ((latent - p["mean"]) ** 2 * p["iv"])[:, :latents].sum(axis=1)
     anomaly = (score[:, None] > p["thr"][None, :]).astype(np.int64)
-    return {"raw": raw, "act": act, "h": h, "latent": latent, "score": score,
-            "anomaly": anomaly, "esum_raw": esum_raw, "esum": esum}
+    return {"raw": raw, "act": act, "live_act": live_act, "neighbor_sum": neighbor_sum,
+            "energy": e, "h": h, "latent": latent, "score": score, "anomaly": anomaly,
+            "esum_raw": esum_raw, "esum": esum}
 
 
 def unpack_decoder(words):
@@ -593,6 +664,150 @@ def write_shape_set(out, name, spec, seed, index):
     return shifts, result, dec
 
 
+def mask_frames(rng, count):
+    """Showers over a raised floor, then frames with hot channels, noise, full scale and 0.
+
+    The hot channels (4095) of a frame are spread at random, so that under every mask
+    some masked channels saturate and some neighbors of masked channels do.
+    """
+    frames = shape_frames(rng, count)
+    for n in range(count - 24, count - 8):
+        frames[n, rng.choice(64, 8, replace=False)] = 4095
+    frames[-8:-4] = rng.integers(150, 4096, (4, 64))
+    frames[-4:-2] = 4095
+    frames[-2:] = 0
+    return frames
+
+
+def write_frames(path, samples):
+    with open(path, "w") as f:
+        f.write(HEADER + "\n")
+        for frame in samples:
+            f.writelines(f"{w:048x}\n" for w in to_fe_words(frame))
+
+
+def write_raw(path, raw):
+    with open(path, "w") as f:
+        f.write(HEADER + "\n")
+        for values in raw:
+            vector = 0
+            for channel, value in enumerate(values):
+                vector |= int(value) << (12 * channel)
+            f.write(f"{vector:0192x}\n")
+
+
+def set_thresholds(words, thresholds):
+    for t, value in enumerate(thresholds):
+        assert 0 <= value < 1 << 24
+        words[THR + 2 * t] = value & 0xFFFF
+        words[THR + 2 * t + 1] = (value >> 16) & 0xFF
+
+
+def write_mask_set(out, name, shape, seed, index):
+    """Words, frames, raw values and one settings file per mask of a mask set, with the
+    NumPy results of every frame under every mask."""
+    rng = np.random.default_rng([seed, 20 + index])
+    samples = mask_frames(rng, MASK_FRAMES)
+    words = draw_shape_params(rng, shape)
+    masks = {}
+    for mask_name, channels in MASKS.items():
+        if channels is None:
+            channels = rng.choice(64, RANDOM_MASK_CHANNELS, replace=False)
+        masks[mask_name] = mask_value(channels)
+
+    # shifts from the unmasked frames, ESUM_SHIFT the smallest that saturates at most 10%
+    shifts = pick_shifts(samples, words, shape)
+    energy = encode(samples, words, shifts, shape)["esum_raw"]
+    shifts["esum"] = next(k for k in range(16) if np.mean(energy >> k > 1023) <= 0.1)
+
+    # thresholds of both layers from the spread over every mask
+    score = np.concatenate([encode(samples, words, shifts, shape, m)["score"]
+                            for m in masks.values()])
+    set_thresholds(words, [int(np.percentile(score, 50)), int(np.percentile(score, 80))])
+    results = {m: encode(samples, words, shifts, shape, v) for m, v in masks.items()}
+    _, dec_read = words_read(shape)
+    dec_words = draw_decoder(rng)
+    dec_words[~dec_read] = 0
+    err = np.concatenate([decode(r["latent"], r["act"], dec_words, DEC_SHIFTS, shape)["err"]
+                          for r in results.values()])
+    set_rthr(dec_words, [int(np.percentile(err, 40)), int(np.percentile(err, 75))])
+    decoded = {m: decode(r["latent"], r["act"], dec_words, DEC_SHIFTS, shape)
+               for m, r in results.items()}
+
+    with open(out / f"params_{name}.hex", "w") as f:
+        f.write(HEADER + "\n")
+        f.writelines(f"{int(w):04x}\n" for w in words)
+    write_dec_words(out / f"dec_params_{name}.hex", dec_words,
+                    f"decoder words of mask set {name}, 0 where the shape does not read")
+    write_frames(out / f"frames_{name}.hex", samples)
+    write_raw(out / f"raw_{name}.hex", results["corners"]["raw"])
+    for number, (mask_name, mask) in enumerate(masks.items()):
+        with open(out / f"settings_{name}_{mask_name}.txt", "w") as f:
+            f.write(HEADER + "\n")
+            f.write(f"# SHAPE {shape_value(shape):#06x}, mask {number + 1} of {len(masks)}, "
+                    f"channels {' '.join(str(c) for c in np.flatnonzero(mask_channels(mask)))}\n")
+            for key in ("act", "conv", "dense", "esum"):
+                f.write(f"{key}_shift {shifts[key]}\n")
+            for key in ("dec_dense", "dec_conv"):
+                f.write(f"{key}_shift {DEC_SHIFTS[key]}\n")
+            f.write(f"conv_stride {shape['stride']}\nconv_filters {shape['filters']}\n")
+            f.write(f"latents {shape['latents']}\ndec_filters {shape['dec_filters']}\n")
+            f.write(f"anomaly_mode {MASK_MODES[number % 2]}\n")
+            f.write(f"dead_mask {mask:016x}\nframes {MASK_FRAMES}\n")
+    with open(out / f"expected_{name}.txt", "w") as f:
+        f.write(HEADER + "\n")
+        f.write(f"# latent 0-15, score, distance bits, esum raw, esum, frame with tag = index "
+                f"and the distance bits; {MASK_FRAMES} lines per mask, masks in the order "
+                f"{', '.join(masks)}\n")
+        for result in results.values():
+            for n in range(MASK_FRAMES):
+                anomaly = result["anomaly"][n]
+                fields = [str(v) for v in result["latent"][n]]
+                fields += [str(result["score"][n]), f"{anomaly[1]}{anomaly[0]}",
+                           str(result["esum_raw"][n]), str(result["esum"][n])]
+                frame = data_frame(n, anomaly, result["latent"][n], result["esum"][n])
+                fields.append(f"{frame:032x}")
+                f.write(" ".join(fields) + "\n")
+    with open(out / f"expected_dec_{name}.txt", "w") as f:
+        f.write(HEADER + "\n")
+        f.write(f"# x' of channels 0-63, err, distance bits, reconstruction bits, anomaly bits "
+                f"with ANOMALY_MODE fields 0, 1, 2 and 3 (bit 1 then bit 0); {MASK_FRAMES} "
+                f"lines per mask, masks in the order {', '.join(masks)}\n")
+        for mask_name, dec in decoded.items():
+            modes = anomaly_modes(results[mask_name]["anomaly"], dec["recon"])
+            for n in range(MASK_FRAMES):
+                fields = [str(v) for v in dec["grid"][n]] + [str(dec["err"][n])]
+                for bits in [results[mask_name]["anomaly"], dec["recon"]] + modes:
+                    fields.append(f"{bits[n][1]}{bits[n][0]}")
+                f.write(" ".join(fields) + "\n")
+    return shifts, masks, results, decoded
+
+
+def mask_report(name, shifts, masks, results, decoded):
+    """Counts of live neighbors and remainders of S div n met, checked to cover each case
+    (for n = 2 and 4 the half that rounds up is one of them)."""
+    counts = np.zeros(5, dtype=np.int64)
+    remainders = {k: set() for k in range(1, 5)}
+    removed = 0
+    for mask_name, mask in masks.items():
+        result = results[mask_name]
+        masked = mask_channels(mask)
+        n = live_neighbors(mask).reshape(64)[masked]
+        total = result["neighbor_sum"][:, masked]
+        counts += np.bincount(n, minlength=5) * MASK_FRAMES
+        for k in range(1, 5):
+            remainders[k] |= set((total[:, n == k] % k).reshape(-1).tolist())
+        removed += np.count_nonzero(result["energy"][:, masked].sum(axis=1) >> shifts["esum"])
+    assert np.all(counts > 0), f"{name}: live-neighbor counts {counts}"
+    assert all(len(r) == k for k, r in remainders.items()), f"{name}: remainders {remainders}"
+    rates = np.mean([r["anomaly"].mean(axis=0) for r in results.values()], axis=0)
+    recon = np.mean([d["recon"].mean(axis=0) for d in decoded.values()], axis=0)
+    print(f"mask set {name}: shifts {shifts}, masked channels by live neighbors 0 to 4 "
+          f"{counts.tolist()}, every remainder of S div n met, "
+          f"frames with masked energy of an esum LSB or more {removed}, anomaly rates {rates}, "
+          f"reconstruction rates {recon}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="dv/tests/cases")
@@ -601,6 +816,8 @@ def main():
     shifts, result, decoder = write_cases(pathlib.Path(args.out), args.seed)
     shape_results = {name: write_shape_set(pathlib.Path(args.out), name, spec, args.seed, index)
                      for index, (name, spec) in enumerate(SHAPE_SETS.items())}
+    mask_results = {name: write_mask_set(pathlib.Path(args.out), name, shape, args.seed, index)
+                    for index, (name, shape) in enumerate(MASK_SETS.items())}
     latent = result["latent"]
     print(f"shifts {shifts}")
     print(f"latents at the rails {np.mean(np.abs(latent) >= 31):.3f}, "
@@ -621,6 +838,8 @@ def main():
               f"anomaly rates {shape_result['anomaly'].mean(axis=0)}, "
               f"err {dec['err'].min()} to {dec['err'].max()}, "
               f"reconstruction rates {dec['recon'].mean(axis=0)}")
+    for name, outcome in mask_results.items():
+        mask_report(name, *outcome)
 
 
 if __name__ == "__main__":

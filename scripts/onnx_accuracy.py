@@ -10,6 +10,11 @@ the usual network with that shape's convolution (valid windows at stride 1), its
 and latents, and its dense weights taken from the words in the index order of the layer
 shape. The float decoder is fed the latents of the block in the reset shape, and the
 rebuilt grids and err must equal the NumPy integer decoder exactly.
+
+The latents are also checked with a dead-channel mask in use (ACCURACY_MASKS, a mask set
+of gen_cases.py with the settings of one of its masks). Its float encoder computes the
+live channels as usual and takes the masked channels' activations from the NumPy integer
+interpolation, so the line measures the encoder's arithmetic as the others do.
 """
 
 import argparse
@@ -35,10 +40,15 @@ CASES = pathlib.Path(__file__).resolve().parent.parent / "dv" / "tests" / "cases
 # shape sets of gen_cases.py whose latents test_accuracy writes to accuracy_latents_<name>.txt
 ACCURACY_SHAPES = ("s1f2k16", "s2f4k8")
 
+# mask set and mask whose latents test_accuracy writes to accuracy_latents_<set>_<mask>.txt
+ACCURACY_MASKS = (("mask", "random"),)
 
-def read_cases(name=""):
-    """Encoder words, shifts and shape of the main set or of a shape set."""
+
+def read_cases(name="", mask_name=""):
+    """Encoder words, shifts, shape and DEAD_MASK of the main set, of a shape set or of one
+    mask of a mask set."""
     suffix = f"_{name}" if name else ""
+    settings = f"settings{suffix}_{mask_name}.txt" if mask_name else f"settings{suffix}.txt"
     path = CASES / f"params{suffix}.hex"
     if not path.exists():
         raise SystemExit(f"FAIL: {path} missing")
@@ -48,10 +58,13 @@ def read_cases(name=""):
         raise SystemExit(f"FAIL: {path.name} holds {words.size} words")
     shifts = {}
     shape = dict(gen_cases.RESET_SHAPE)
-    for line in (CASES / f"settings{suffix}.txt").read_text().split("\n"):
+    mask = 0
+    for line in (CASES / settings).read_text().split("\n"):
         if line and not line.startswith("#"):
             key, value = line.split()
-            if key == "conv_stride":
+            if key == "dead_mask":
+                mask = int(value, 16)
+            elif key == "conv_stride":
                 shape["stride"] = int(value)
             elif key == "conv_filters":
                 shape["filters"] = int(value)
@@ -60,8 +73,8 @@ def read_cases(name=""):
             else:
                 shifts[key.replace("_shift", "")] = int(value)
     if not {"act", "conv", "dense", "esum"} <= set(shifts):
-        raise SystemExit(f"FAIL: settings{suffix}.txt holds {sorted(shifts)}")
-    return words, shifts, shape
+        raise SystemExit(f"FAIL: {settings} holds {sorted(shifts)}")
+    return words, shifts, shape, mask
 
 
 def read_decoder_cases():
@@ -102,7 +115,9 @@ def dense_matrix(p, shape):
     return weights, bias
 
 
-def float_network(words, shifts, shape=gen_cases.RESET_SHAPE):
+def float_network(words, shifts, shape=gen_cases.RESET_SHAPE, mask=0):
+    """Float encoder; with a mask it takes a second input, "replaced", whose masked
+    channels stand in for its own activations."""
     p = gen_cases.unpack(words)
     f32 = np.float32
     filters = shape["filters"]
@@ -137,7 +152,7 @@ def float_network(words, shifts, shape=gen_cases.RESET_SHAPE):
         helper.make_node("Mul", ["e", "act_scale"], ["a_lin"]),
         helper.make_node("Clip", ["a_lin", "zero", "a_max"], ["a"]),
         # convolution
-        helper.make_node("Reshape", ["a", "grid_shape"], ["grid"]),
+        helper.make_node("Reshape", ["a_grid" if mask else "a", "grid_shape"], ["grid"]),
         helper.make_node("Conv", ["grid", "cw", "cb"], ["y"], kernel_shape=[3, 3], **conv_args),
         helper.make_node("Relu", ["y"], ["y_pos"]),
         helper.make_node("Mul", ["y_pos", "conv_scale"], ["h_lin"]),
@@ -148,9 +163,13 @@ def float_network(words, shifts, shape=gen_cases.RESET_SHAPE):
         helper.make_node("Mul", ["z", "dense_scale"], ["z_lin"]),
         helper.make_node("Clip", ["z_lin", "z_min", "z_max"], ["latent"]),
     ]
+    inputs = [helper.make_tensor_value_info("x", TensorProto.FLOAT, [None, 64])]
+    if mask:
+        inits.append(numpy_helper.from_array(gen_cases.mask_channels(mask), "masked"))
+        inputs.append(helper.make_tensor_value_info("replaced", TensorProto.FLOAT, [None, 64]))
+        nodes.insert(8, helper.make_node("Where", ["masked", "replaced", "a"], ["a_grid"]))
     graph = helper.make_graph(
-        nodes, "brienz_ae_float",
-        [helper.make_tensor_value_info("x", TensorProto.FLOAT, [None, 64])],
+        nodes, "brienz_ae_float", inputs,
         [helper.make_tensor_value_info("latent", TensorProto.FLOAT, [None, 16]),
          helper.make_tensor_value_info("a", TensorProto.FLOAT, [None, 64])],
         inits)
@@ -283,11 +302,12 @@ def shape_name(shape):
             f"(SHAPE {gen_cases.shape_value(shape):#06x})")
 
 
-def check_latents(directory, frames, name):
-    """Latents of one shape against its float encoder; returns the status, the latents of
-    the block and the activations of the float network."""
-    words, shifts, shape = read_cases(name)
-    path = directory / (f"accuracy_latents_{name}.txt" if name else LATENT_FILE)
+def check_latents(directory, frames, name, mask_name=""):
+    """Latents of one shape, or of one mask of a mask set, against its float encoder;
+    returns the status, the latents of the block and the activations of the float network."""
+    words, shifts, shape, mask = read_cases(name, mask_name)
+    label = f"{name}_{mask_name}" if mask_name else name
+    path = directory / (f"accuracy_latents_{label}.txt" if name else LATENT_FILE)
     rows = read_rows(path, 16)
     if rows is None:
         return 1, None, None
@@ -297,27 +317,35 @@ def check_latents(directory, frames, name):
         print(f"FAIL: {path} unparsed: {error}")
         return 1, None, None
 
-    session = float_network(words, shifts, shape)
-    reference, activations = session.run(["latent", "a"], {"x": frames.astype(np.float32)})
+    session = float_network(words, shifts, shape, mask)
+    encoded = gen_cases.encode(frames, words, shifts, shape, mask)
+    feed = {"x": frames.astype(np.float32)}
+    if mask:
+        feed["replaced"] = encoded["act"].astype(np.float32)
+    reference, activations = session.run(["latent", "a"], feed)
     reference = reference.astype(np.float64)
-    integer = gen_cases.encode(frames, words, shifts, shape)["latent"]
+    integer = encoded["latent"]
+    title = shape_name(shape)
+    if mask:
+        title += (f" with DEAD_MASK {mask:016x} ({bin(mask).count('1')} channels, "
+                  f"mask {mask_name} of set {name})")
 
     used = shape["latents"]
     within = np.abs(rtl[:, :used] - reference[:, :used]) <= 1.0
     share = within.mean()
     integer_share = (np.abs(integer[:, :used] - reference[:, :used]) <= 1.0).mean()
     exact = (rtl == integer).mean()
-    print(f"{shape_name(shape)}: RTL latents within 1 LSB of the float encoder: {share:.4%} "
+    print(f"{title}: RTL latents within 1 LSB of the float encoder: {share:.4%} "
           f"of {within.size} latents ({FRAMES} frames)")
     print(f"  NumPy integer latents within 1 LSB of the float encoder: {integer_share:.4%}, "
           f"RTL latents equal to the NumPy integer encoder: {exact:.4%}, "
           f"largest difference {np.abs(rtl[:, :used] - reference[:, :used]).max():.3f} LSB")
     status = 0
     if share < REQUIRED_SHARE:
-        print(f"FAIL: {shape_name(shape)}: {share:.4%} below {REQUIRED_SHARE:.0%}")
+        print(f"FAIL: {title}: {share:.4%} below {REQUIRED_SHARE:.0%}")
         status = 1
     if used < 16 and np.any(rtl[:, used:] != 0):
-        print(f"FAIL: {shape_name(shape)}: {np.count_nonzero(rtl[:, used:])} latents from K on "
+        print(f"FAIL: {title}: {np.count_nonzero(rtl[:, used:])} latents from K on "
               f"are not 0")
         status = 1
     return status, rtl, activations.astype(np.float64)
@@ -329,11 +357,14 @@ def check(directory):
     for name in ACCURACY_SHAPES:
         if check_latents(directory, frames, name)[0]:
             status = 1
+    for name, mask_name in ACCURACY_MASKS:
+        if check_latents(directory, frames, name, mask_name)[0]:
+            status = 1
     if rtl is None:
         print("FAIL: decoder not checked, the latents of the reset shape are missing")
         status = 1
     else:
-        words, shifts, _ = read_cases()
+        words, shifts, _, _ = read_cases()
         if check_decoder(directory, frames, words, shifts, rtl, activations):
             status = 1
     print("FAIL" if status else "PASS")

@@ -50,6 +50,18 @@ package bz_model_pkg;
     return value & ((longint'(1) <<< width) - 1);
   endfunction
 
+  // replacement of a masked channel from the sum and count of its live neighbors
+  function automatic longint mask_interpolate(longint sum, int count);
+    if (count == 0) return 0;
+    return (2 * sum + count) / (2 * count);
+  endfunction
+
+  // channel on the grid and not masked
+  function automatic bit channel_live(bit [NumChannels-1:0] mask, int row, int col);
+    if (row < 0 || row >= GridSize || col < 0 || col >= GridSize) return 1'b0;
+    return !mask[GridSize*row+col];
+  endfunction
+
   // the case folder, given by +CASES=<dir>
   function automatic string cases_dir();
     string path;
@@ -281,6 +293,7 @@ package bz_model_pkg;
       int fd;
       int frames;
       int value;
+      bit [NumChannels-1:0] mask;
       string line;
       string name;
       fd = $fopen(path, "r");
@@ -292,6 +305,13 @@ package bz_model_pkg;
         line = "";
         void'($fgets(line, fd));
         if (line.len() == 0 || line[0] == "#") continue;
+
+        // the mask is one 64-bit hex value, channel 63 first
+        if ($sscanf(line, "%s", name) == 1 && name == "dead_mask") begin
+          if ($sscanf(line, "%s %h", name, mask) != 2) $error("dead_mask unreadable");
+          else cfg.dead_mask = mask;
+          continue;
+        end
         if ($sscanf(line, "%s %d", name, value) != 2) continue;
         case (name)
           "act_shift": cfg.act_shift = 5'(value);
@@ -338,6 +358,13 @@ package bz_model_pkg;
       return 8'(cfg.anomaly_mode);
     endfunction
 
+    // DEAD_MASK0 to DEAD_MASK7 as written from DEAD_MASK0 on, one byte per grid row
+    static function bz_byte_queue_t dead_mask_bytes(bit [NumChannels-1:0] mask);
+      bz_byte_queue_t data;
+      for (int row = 0; row < GridSize; row++) data.push_back(mask[GridSize*row+:GridSize]);
+      return data;
+    endfunction
+
     // SHAPE, low byte first
     static function bz_byte_queue_t shape_bytes(bz_shape_t shape);
       bz_byte_queue_t data;
@@ -381,6 +408,7 @@ package bz_model_pkg;
       cfg.dec_dense_shift = DecDenseShiftReset;
       cfg.dec_conv_shift = DecConvShiftReset;
       cfg.shape = ShapeReset;
+      cfg.dead_mask = '0;
       return cfg;
     endfunction
 
@@ -638,6 +666,11 @@ package bz_model_pkg;
     longint e[NumChannels];
     longint r[NumChannels];
     longint a[NumChannels];
+    // activations after the dead-channel mask, read by the convolution and the decoder
+    bit masked[NumChannels];
+    int live_neighbors[NumChannels];
+    longint neighbor_sum[NumChannels];
+    longint a_replaced[NumChannels];
     longint conv_sum[DenseInputs];
     longint h[DenseInputs];
     longint dense_sum[NumLatents];
@@ -707,8 +740,31 @@ package bz_model_pkg;
           res.r[c] = res.d[c];
         end
         res.a[c] = clamp(round_shift(res.e[c] * p.scale(), act_shift), 0, 255);
-        res.esum_raw += res.e[c];
-        grid[c/GridSize][c%GridSize] = res.a[c];
+        res.masked[c] = cfg.dead_mask[c];
+        if (!res.masked[c]) res.esum_raw += res.e[c];
+      end
+
+      // dead-channel mask, neighbors give their own activations
+      for (int c = 0; c < NumChannels; c++) begin
+        int row = c / GridSize;
+        int col = c % GridSize;
+        res.live_neighbors[c] = 0;
+        res.neighbor_sum[c] = 0;
+        res.a_replaced[c] = res.a[c];
+        if (!res.masked[c]) begin
+          grid[row][col] = res.a[c];
+          continue;
+        end
+        for (int k = 0; k < 4; k++) begin
+          int other_row = row + ((k == 0) ? -1 : (k == 1) ? 1 : 0);
+          int other_col = col + ((k == 2) ? -1 : (k == 3) ? 1 : 0);
+          if (channel_live(cfg.dead_mask, other_row, other_col)) begin
+            res.live_neighbors[c]++;
+            res.neighbor_sum[c] += res.a[GridSize*other_row+other_col];
+          end
+        end
+        res.a_replaced[c] = mask_interpolate(res.neighbor_sum[c], res.live_neighbors[c]);
+        grid[row][col] = res.a_replaced[c];
       end
       if (res.esum_raw >= (longint'(1) << EsumRawWidth)) $error("esum_raw out of range");
       res.esum = clamp(res.esum_raw >>> cfg.esum_shift, 0, 1023);
@@ -820,7 +876,7 @@ package bz_model_pkg;
       // reconstruction error
       res.err = 0;
       for (int ch = 0; ch < NumChannels; ch++) begin
-        longint diff = res.a[ch] - res.recon_grid[ch];
+        longint diff = res.a_replaced[ch] - res.recon_grid[ch];
         res.err += diff * diff;
       end
       if (res.err >= (longint'(1) << ErrWidth)) $error("err %0d out of range", res.err);
@@ -1667,6 +1723,11 @@ package bz_model_pkg;
     function void write_byte(bit [7:0] address, bit [7:0] data);
       bit [15:0] value;
       bit setting;
+      if (address >= RegDeadMask && address <= RegDeadMaskLast) begin
+        if (cfg.run) refuse(1'b0);
+        else cfg.dead_mask[GridSize*(address-RegDeadMask)+:GridSize] = data;
+        return;
+      end
       case (address)
         RegCtrl: begin
           if (data[1]) begin
@@ -1798,7 +1859,11 @@ package bz_model_pkg;
         RegSnapPeriod: return (chain != null) ? chain.snap_period : snap_period;
         RegDecBadAddr: return dec_bad_addr;
         RegShape: return 16'(cfg.shape);
-        default: return 16'd0;
+        default: begin
+          if (address >= RegDeadMask && address <= RegDeadMaskLast)
+            return 16'(cfg.dead_mask[GridSize*(address-RegDeadMask)+:GridSize]);
+          return 16'd0;
+        end
       endcase
     endfunction
 
