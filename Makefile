@@ -90,6 +90,10 @@ CAMPAIGN_UPSETS ?= 1500
 # latents and four decoder filters
 CAMPAIGN_SHAPE_SEEDS ?= 103 104
 CAMPAIGN_SHAPE ?= 371
+# these seeds run with a dead-channel mask of 18 channels: corners, edges, one channel
+# whose four neighbors are all masked and channels with one to four live neighbors
+CAMPAIGN_MASK_SEEDS ?= 102 104
+CAMPAIGN_MASK ?= 910420881D08428B
 
 top-campaign:
 	@mkdir -p $(BUILD)/top
@@ -106,8 +110,11 @@ campaign-long:
 		shape=; for shaped in $(CAMPAIGN_SHAPE_SEEDS); do \
 			if [ $$shaped = $$seed ]; then shape=+CAMPAIGN_SHAPE=$(CAMPAIGN_SHAPE); fi; \
 		done; \
+		mask=; for masked in $(CAMPAIGN_MASK_SEEDS); do \
+			if [ $$masked = $$seed ]; then mask=+CAMPAIGN_MASK=$(CAMPAIGN_MASK); fi; \
+		done; \
 		./Vtb +verilator+seed+$$seed +verilator+rand+reset+2 +SEED=$$seed $(CAMPAIGN_ARGS) \
-			+TEST=campaign +UPSETS=$(CAMPAIGN_UPSETS) $$shape > campaign_long_$$seed.log 2>&1 & \
+			+TEST=campaign +UPSETS=$(CAMPAIGN_UPSETS) $$shape $$mask > campaign_long_$$seed.log 2>&1 & \
 	done; wait; status=0; for seed in $(CAMPAIGN_SEEDS); do \
 		if grep -q '^TEST PASSED' campaign_long_$$seed.log; then result=PASS; else result=FAIL; status=1; fi; \
 		grep '^campaign:' campaign_long_$$seed.log | sed -e "s/^campaign:/seed $$seed:/"; \

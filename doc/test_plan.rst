@@ -486,6 +486,88 @@ from the stride bit of each filter unit's ``u_shape`` copy.
      - ``top-shape_copy_upset``
      - none
 
+Dead-channel mask
+-----------------
+
+The mask tests write DEAD_MASK in the configuration state before the run request, and
+the models take it from the register model. The NumPy vector sets name their mask in
+their settings files. The mask cover points are sampled in the run state while frames
+arrive, from the vote of the register file's settings copies. They record the number n
+of live neighbors of each masked channel, its row and grid edge, a masked channel of
+row 1, 3 or 5 with a live lower neighbor, which arrives in the next word, and a masked
+channel of row 2, 4 or 6 with a live upper neighbor, which arrived in the previous word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Replacement (2S + n) div (2n), and 0 for n = 0, against the shift and multiply
+       forms of the mask stage for every n from 0 to 4 and every S
+     - ``unit-mask``
+     - none, the test is exhaustive
+   * - Capture with a mask: replaced activations, raw values of masked channels kept,
+       masked energies left out of E
+     - ``unit-capture``
+     - none
+   * - DEAD_MASK0 to DEAD_MASK7 at 0 after reset and VERSION 0x04, each register written
+       and read back alone and in one transfer, every write in the run state refused
+       (register kept, REFUSED_WRITES once per byte, REFUSED alone), slots in flight
+       during a write in the configuration state suspect
+     - ``top-mask_refused``
+     - ``register_write.name.dead_mask``, ``register_read.name.dead_mask``,
+       ``refused_write.reason.dead_mask_in_run``
+   * - Trigger frames, rebuilt grids, energy sum and err equal to NumPy in the reset
+       shape and at stride 1 with two filters, with masked corners, edges, channels of
+       rows 1, 3 and 5 and of rows 2, 4 and 6, two adjacent channels, a channel with
+       every neighbor masked, a whole row and eight random channels
+     - ``top-mask_vectors``
+     - ``cov_mask_live_neighbors0``, ``cov_mask_live_neighbors1``,
+       ``cov_mask_live_neighbors2``, ``cov_mask_live_neighbors3``,
+       ``cov_mask_live_neighbors4``, ``cov_mask_row0``, ``cov_mask_row1``,
+       ``cov_mask_row2``, ``cov_mask_row3``, ``cov_mask_row4``, ``cov_mask_row5``,
+       ``cov_mask_row6``, ``cov_mask_row7``, ``cov_mask_top_edge``,
+       ``cov_mask_bottom_edge``, ``cov_mask_left_edge``, ``cov_mask_right_edge``,
+       ``cov_mask_lower_in_next_word``, ``cov_mask_upper_in_previous_word``
+   * - Showers with the digitizer's dead and saturated channels masked, against the
+       model, a masked saturated channel absent from the energy sum
+     - ``top-mask_shower``
+     - ``trigger_frame.energy_saturated.set``
+   * - Latents within 1 LSB of the floating-point network with a mask in use, reported on
+       a line of its own, at least 99%
+     - ``accuracy``
+     - none, the figure is the check
+   * - Trigger word 0 at 32 cycles and no frame lost over 2,000 slots with each of five
+       masks, three in the reset shape and two at stride 1 with two filters, the decoder
+       enabled, every frame and rebuilt grid equal to the model, and short runs with every
+       channel masked and with the mask cleared
+     - ``top-mask_latency``
+     - ``cov_mask_live_neighbors0``, ``cov_mask_live_neighbors1``,
+       ``cov_mask_live_neighbors2``, ``cov_mask_live_neighbors3``,
+       ``cov_mask_live_neighbors4``, ``cov_mask_row0``, ``cov_mask_row1``,
+       ``cov_mask_row2``, ``cov_mask_row3``, ``cov_mask_row4``, ``cov_mask_row5``,
+       ``cov_mask_row6``, ``cov_mask_row7``, ``cov_mask_top_edge``,
+       ``cov_mask_bottom_edge``, ``cov_mask_left_edge``, ``cov_mask_right_edge``,
+       ``cov_mask_lower_in_next_word``, ``cov_mask_upper_in_previous_word``
+   * - One copy of the mask stage's DEAD_MASK upset under traffic, bits of masked and of
+       live channels in every phase: outvoted, every frame and record equal to the model
+       without suspect, TMR_CORRECTED once per flip
+     - ``top-mask_copy_upset``
+     - none
+   * - A data or parity bit of the input, energy, activation, raw delay and raw registers
+       of a lane and of the mask stage's hold and output registers upset while it holds
+       word 0, 1 or 3 of a slot, and of the activation register while it holds the next
+       slot's word 0: exactly the owning slot suspect and, when read out, raw suspect,
+       one PARITY_HITS per flip, frames and records of the neighboring slots clean
+     - ``top-mask_parity_upset``
+     - ``trigger_frame.suspect.set``, ``record.raw_suspect.set``
+   * - Random upsets with a mask in use, in the reset shape and at stride 1, judged
+       against the model
+     - ``make campaign-long`` (seeds in ``CAMPAIGN_MASK_SEEDS``)
+     - none
+
 Resets and upsets
 -----------------
 

@@ -161,4 +161,113 @@ module bz_tb_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       run_state && fe_valid && fe_first && unit_stride == 6'b000000);
 
+
+  // DEAD_MASK in the run state while frames arrive, from the vote of the register file's
+  // copies: the live neighbors of a masked channel, its row and grid edge, and a live
+  // neighbor in the word after or before its own
+  function automatic logic channel_live(input logic [NumChannels-1:0] mask, input int row,
+                                        input int column);
+    if (row < 0 || row >= GridSize || column < 0 || column >= GridSize) return 1'b0;
+    return !mask[GridSize*row+column];
+  endfunction
+
+  logic [4:0] masked_live;
+  logic [GridSize-1:0] masked_row;
+  logic masked_top;
+  logic masked_bottom;
+  logic masked_left;
+  logic masked_right;
+  logic masked_lower_next_word;
+  logic masked_upper_previous_word;
+  logic mask_frames;
+
+  always_comb begin
+    masked_live = '0;
+    masked_row = '0;
+    masked_top = 1'b0;
+    masked_bottom = 1'b0;
+    masked_left = 1'b0;
+    masked_right = 1'b0;
+    masked_lower_next_word = 1'b0;
+    masked_upper_previous_word = 1'b0;
+    for (int row = 0; row < GridSize; row++) begin
+      for (int column = 0; column < GridSize; column++) begin
+        if (cfg_voted.dead_mask[GridSize*row+column]) begin
+          masked_live[32'(channel_live(cfg_voted.dead_mask, row - 1, column)) +
+                      32'(channel_live(cfg_voted.dead_mask, row + 1, column)) +
+                      32'(channel_live(cfg_voted.dead_mask, row, column - 1)) +
+                      32'(channel_live(cfg_voted.dead_mask, row, column + 1))] = 1'b1;
+          masked_row[row] = 1'b1;
+          if (row == 0) masked_top = 1'b1;
+          if (row == GridSize - 1) masked_bottom = 1'b1;
+          if (column == 0) masked_left = 1'b1;
+          if (column == GridSize - 1) masked_right = 1'b1;
+          if (row % 2 == 1 && channel_live(cfg_voted.dead_mask, row + 1, column))
+            masked_lower_next_word = 1'b1;
+          if (row % 2 == 0 && channel_live(cfg_voted.dead_mask, row - 1, column))
+            masked_upper_previous_word = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign mask_frames = run_state && fe_valid && fe_first;
+
+  cov_mask_live_neighbors0 :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_live[0]);
+
+  cov_mask_live_neighbors1 :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_live[1]);
+
+  cov_mask_live_neighbors2 :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_live[2]);
+
+  cov_mask_live_neighbors3 :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_live[3]);
+
+  cov_mask_live_neighbors4 :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_live[4]);
+
+  cov_mask_row0 :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_row[0]);
+
+  cov_mask_row1 :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_row[1]);
+
+  cov_mask_row2 :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_row[2]);
+
+  cov_mask_row3 :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_row[3]);
+
+  cov_mask_row4 :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_row[4]);
+
+  cov_mask_row5 :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_row[5]);
+
+  cov_mask_row6 :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_row[6]);
+
+  cov_mask_row7 :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_row[7]);
+
+  cov_mask_top_edge :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_top);
+
+  cov_mask_bottom_edge :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_bottom);
+
+  cov_mask_left_edge :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_left);
+
+  cov_mask_right_edge :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_right);
+
+  cov_mask_lower_in_next_word :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_lower_next_word);
+
+  cov_mask_upper_in_previous_word :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_upper_previous_word);
+
 endmodule

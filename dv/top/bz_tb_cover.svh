@@ -29,7 +29,8 @@ typedef enum int {
   RegisterDecDense     = 24,
   RegisterDecConv      = 25,
   RegisterDecBadAddr   = 26,
-  RegisterShape        = 27
+  RegisterShape        = 27,
+  RegisterDeadMask     = 28
 } register_e;
 
 typedef enum int {
@@ -44,7 +45,8 @@ typedef enum int {
   RefusedDecLoadInRun     = 8,
   RefusedLoadAboveDecoder = 9,
   RefusedShapeFilters     = 10,
-  RefusedShapeInRun       = 11
+  RefusedShapeInRun       = 11,
+  RefusedDeadMaskInRun    = 12
 } refusal_e;
 
 // how the two scores of a frame came out, with both fields of ANOMALY_MODE in one mode
@@ -237,6 +239,7 @@ class bz_cover;
       bins dec_conv_shift = {RegisterDecConv};
       bins dec_bad_addr = {RegisterDecBadAddr};
       bins shape = {RegisterShape};
+      bins dead_mask = {RegisterDeadMask};
     }
   endgroup
 
@@ -265,6 +268,7 @@ class bz_cover;
       bins dec_dense_shift = {RegisterDecDense};
       bins dec_conv_shift = {RegisterDecConv};
       bins shape = {RegisterShape};
+      bins dead_mask = {RegisterDeadMask};
     }
     read_only: coverpoint read_only {bins ignored = {1};}
   endgroup
@@ -283,6 +287,7 @@ class bz_cover;
       bins load_above_decoder = {RefusedLoadAboveDecoder};
       bins shape_filters = {RefusedShapeFilters};
       bins shape_in_run = {RefusedShapeInRun};
+      bins dead_mask_in_run = {RefusedDeadMaskInRun};
     }
   endgroup
 
@@ -483,6 +488,7 @@ class bz_cover;
   function register_e register_at(input logic [7:0] address);
     if (address >= RegCounterBase && address < RegCounterBase + 2 * NumCounters)
       return RegisterCounter;
+    if (address >= RegDeadMask && address <= RegDeadMaskLast) return RegisterDeadMask;
     case (address)
       RegId: return RegisterId;
       RegVersion: return RegisterVersion;
@@ -566,6 +572,7 @@ class bz_cover;
             if (run) refused(RefusedShapeInRun);
             else if (!shape_allowed(low[3], low[2:0])) refused(RefusedShapeFilters);
           end
+          RegisterDeadMask: if (run) refused(RefusedDeadMaskInRun);
           RegisterParamAddr: param_address = int'({data[i][4:0], low});
           RegisterParamData: begin
             if (run && param_address >= DecParamSpaceBase) refused(RefusedDecLoadInRun);

@@ -494,6 +494,12 @@ module tb_top;
   `include "tests/test_shape_change.svh"
   `include "tests/test_shape_latency.svh"
   `include "tests/test_shape_zero_load.svh"
+  `include "tests/test_mask_vectors.svh"
+  `include "tests/test_mask_shower.svh"
+  `include "tests/test_mask_latency.svh"
+  `include "tests/test_mask_refused.svh"
+  `include "tests/test_mask_copy_upset.svh"
+  `include "tests/test_mask_parity_upset.svh"
 
   // Each test runs in a process of its own, so that the simulator compiles every test as a
   // coroutine of its own and not all of them as one.
@@ -554,6 +560,12 @@ module tb_top;
   `BZ_TEST("shape_change", test_shape_change())
   `BZ_TEST("shape_latency", test_shape_latency())
   `BZ_TEST("shape_zero_load", test_shape_zero_load())
+  `BZ_TEST("mask_vectors", test_mask_vectors())
+  `BZ_TEST("mask_shower", test_mask_shower())
+  `BZ_TEST("mask_latency", test_mask_latency())
+  `BZ_TEST("mask_refused", test_mask_refused())
+  `BZ_TEST("mask_copy_upset", test_mask_copy_upset())
+  `BZ_TEST("mask_parity_upset", test_mask_parity_upset())
 `undef BZ_TEST
 
   // the parameter load in parts, one process for all parts

@@ -1,8 +1,11 @@
 // latents, rebuilt grids and err of the accuracy frames for scripts/onnx_accuracy.py
 
-// the accuracy frames in another shape with the words of its case set, latents only
-task automatic acc_shape_pass(input string dir, input string name, ref bz_model_frame frames[$]);
+// The accuracy frames in another shape with the words of its case set, latents only. With
+// a mask name the settings and DEAD_MASK are those of that mask of a mask set.
+task automatic acc_shape_pass(input string dir, input string name, ref bz_model_frame frames[$],
+                              input string mask_name = "");
   bz_cfg_t cfg;
+  string label;
   logic [127:0] seen[int];
   logic [127:0] capture;
   string path;
@@ -12,17 +15,21 @@ task automatic acc_shape_pass(input string dir, input string name, ref bz_model_
 
   if (!env.params.load_hex({dir, "/params_", name, ".hex"}))
     $fatal(1, "accuracy: params_%s.hex incomplete", name);
+  label = (mask_name == "") ? name : {name, "_", mask_name};
   cfg = bz_model_params::default_cfg();
-  if (bz_model_params::load_settings({dir, "/settings_", name, ".txt"}, cfg) <= 0)
-    $fatal(1, "accuracy: settings_%s.txt unreadable", name);
+  if (bz_model_params::load_settings({dir, "/settings_", label, ".txt"}, cfg) <= 0)
+    $fatal(1, "accuracy: settings_%s.txt unreadable", label);
+  if ((mask_name != "") != (cfg.dead_mask != '0))
+    $fatal(1, "accuracy: settings_%s.txt and the pass disagree on a mask", label);
   env.forced.delete();
   env.hard_reset(4);
   prepare();
   env.write_setting(RegLatency, bz_model_params::settings_bytes(cfg, 8'd64));
   env.write_shape(16'(cfg.shape));
+  if (cfg.dead_mask != '0) write_dead_mask(cfg.dead_mask);
   if (env.chain.cfg.shape != cfg.shape || env.chain.cfg.dense_shift != cfg.dense_shift ||
-      decoder_enabled(env.chain.cfg))
-    $fatal(1, "accuracy: settings of %s did not reach the chain model", name);
+      env.chain.cfg.dead_mask != cfg.dead_mask || decoder_enabled(env.chain.cfg))
+    $fatal(1, "accuracy: settings of %s did not reach the chain model", label);
   env.enter_run();
   env.start_frames(env.now() + 40);
   env.wait_until(env.now() + 44);
@@ -46,16 +53,17 @@ task automatic acc_shape_pass(input string dir, input string name, ref bz_model_
     end
   end
 
-  path = {"accuracy_latents_", name, ".txt"};
+  path = {"accuracy_latents_", label, ".txt"};
   fd = $fopen(path, "w");
   if (fd == 0) $fatal(1, "accuracy: cannot write %s", path);
-  $fdisplay(fd, "# latents of test_accuracy with SHAPE %h, one frame per line", 16'(cfg.shape));
+  $fdisplay(fd, "# latents of test_accuracy with SHAPE %h and DEAD_MASK %h, one frame per line",
+            16'(cfg.shape), cfg.dead_mask);
   written = 0;
   foreach (frames[n]) begin
     int slot = first_slot + n;
     string line;
     if (!seen.exists(slot) || seen[slot][127:126] != TrigHeaderData) begin
-      env.error($sformatf("accuracy: %s, no data frame for slot %0d", name, slot));
+      env.error($sformatf("accuracy: %s, no data frame for slot %0d", label, slot));
       continue;
     end
     line = "";
@@ -68,9 +76,10 @@ task automatic acc_shape_pass(input string dir, input string name, ref bz_model_
     written++;
   end
   $fclose(fd);
-  $display("accuracy: SHAPE %h, %0d frames of latents written to %s", 16'(cfg.shape), written,
-           path);
-  if (written != frames.size()) env.error($sformatf("accuracy: not every frame of %s written", name));
+  $display("accuracy: SHAPE %h, DEAD_MASK %h, %0d frames of latents written to %s",
+           16'(cfg.shape), cfg.dead_mask, written, path);
+  if (written != frames.size())
+    env.error($sformatf("accuracy: not every frame of %s written", label));
 endtask
 
 task automatic test_accuracy();
@@ -242,8 +251,10 @@ task automatic test_accuracy();
   if (written != AccuracyFrames || decoder_written != AccuracyFrames)
     env.error("not every frame was written");
 
-  // stride 1 with two filters and 16 latents, stride 2 with four filters and eight latents
+  // stride 1 with two filters and 16 latents, stride 2 with four filters and eight latents,
+  // and the reset shape with the random mask of the mask set
   acc_shape_pass(dir, "s1f2k16", frames);
   acc_shape_pass(dir, "s2f4k8", frames);
-  pass_or_fail(3 * AccuracyFrames, 0);
+  acc_shape_pass(dir, "mask", frames, "random");
+  pass_or_fail(4 * AccuracyFrames, 0);
 endtask

@@ -20,10 +20,11 @@ endtask
 
 // both golden copies deposited during reset, the decoder enabled before the run request,
 // so that the run state waits for the decoder's first round; a shape other than the reset
-// one has 0 in the words it does not read
+// one has 0 in the words it does not read, and a dead-channel mask is written with the shape
 task automatic campaign_bring_up_decoder(input int latency, input logic [3:0] mode,
                                          input bit draw = 1'b1,
-                                         input logic [15:0] shape = 16'(ShapeReset));
+                                         input logic [15:0] shape = 16'(ShapeReset),
+                                         input logic [NumChannels-1:0] mask = '0);
   bit shaped;
   shaped = shape[ShapeWidth-1:0] != ShapeReset;
   if (draw) env.params.draw_decoder(seed * 7 + 6);
@@ -36,6 +37,11 @@ task automatic campaign_bring_up_decoder(input int latency, input logic [3:0] mo
   env.wait_cycles(ScrubRoundCycles + 100);
   env.write_settings(latency);
   if (shaped) env.write_shape(shape);
+  if (mask != '0) begin
+    logic [7:0] data[$];
+    for (int row = 0; row < GridSize; row++) data.push_back(mask[GridSize*row+:GridSize]);
+    env.write_setting(RegDeadMask, data);
+  end
   env.write_anomaly_mode(mode);
   env.enter_run();
   env.start_frames(env.now() + 100);
@@ -187,6 +193,7 @@ task automatic test_campaign();
   int unread_watched;
   logic [3:0] mode;
   logic [15:0] shape;
+  logic [NumChannels-1:0] mask;
   campaign_rng = new(seed + 2600);
   campaign_control_rng = new(seed + 2700);
   upsets = 120;
@@ -197,6 +204,8 @@ task automatic test_campaign();
   void'($value$plusargs("UPSET_GAP_MAX=%d", gap_max));
   shape = 16'(ShapeReset);
   void'($value$plusargs("CAMPAIGN_SHAPE=%h", shape));
+  mask = '0;
+  void'($value$plusargs("CAMPAIGN_MASK=%h", mask));
 
   // target list from the build
   if (UpsetFlops == 0 || UpsetFlopBits == 0 || UpsetMemories == 0 || UpsetMemoryBits == 0)
@@ -247,13 +256,15 @@ task automatic test_campaign();
   // the decoder takes part in every anomaly bit of some seeds and in one of others
   mode[1:0] = 2'(1 + campaign_rng.below(3));
   mode[3:2] = 2'(campaign_rng.below(4));
-  $display("campaign: ANOMALY_MODE %h, SHAPE %h", mode, shape);
+  $display("campaign: ANOMALY_MODE %h, SHAPE %h, DEAD_MASK %h", mode, shape, mask);
 
   watchdog_limit = 200_000 + longint'(upsets) * longint'(gap_max + 20);
   env.ro_rx.ready_percent = 70;
-  campaign_bring_up_decoder(64, mode, 1'b1, shape);
+  campaign_bring_up_decoder(64, mode, 1'b1, shape, mask);
   if (env.chain.cfg.shape != bz_shape_t'(shape[ShapeWidth-1:0]))
     $fatal(1, "campaign: SHAPE %h did not reach the model", shape);
+  if (env.chain.cfg.dead_mask != mask)
+    $fatal(1, "campaign: DEAD_MASK %h did not reach the model", mask);
   env.upset_mode = 1'b1;
   env.trig_rx.crc_judged = 1'b1;
   env.ro_rx.crc_judged = 1'b1;
