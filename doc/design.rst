@@ -132,11 +132,11 @@ Capture and dead-channel mask
 Each of the 16 capture lanes (``u_encoder.u_capture.g_lane[j].u_lane``) takes channel
 16q + j of word q. Pedestal, gain, saturation and zero suppression form one stage, and
 the scale multiply with rounding and saturation the next, so the activation is
-registered in c_q + 3. The pedestal, gain and threshold words are all selected by the
-lane's copy of the input register's quarter. The raw value follows through registers
-of its own and reaches the latency buffer in c_q + 4 as before. The mask stage
-``u_encoder.u_capture.u_mask`` (``bz_capture_mask``) holds word q for one cycle and
-forms its 16 outputs in the next.
+registered in c_q + 3. Each lane selects its pedestal, gain and threshold words from
+the four of its channel with its own copy of the input register's quarter. The raw
+value follows through registers of its own and reaches the latency buffer in c_q + 4
+as before. The mask stage ``u_encoder.u_capture.u_mask`` (``bz_capture_mask``) holds
+word q for one cycle and forms its 16 outputs in the next.
 
 =======  ==========================================  ===================================
 Cycle    Register                                    Contents
@@ -585,9 +585,9 @@ Local copies of settings and selects
 A setting or select that reaches many lanes is copied next to its loads, to keep its
 net short after placement. Every filter of the convolution (``bz_conv_filter``) holds
 its own ``bz_tmr_reg`` of ``conv_shift``, and every capture lane its own of
-``act_shift``. Every capture lane also keeps two ``bz_tmr_reg`` copies of the quarter
-that selects its pedestal, gain and threshold words, one for the word in its input
-register and one for the word in its product register. The input copy is loaded with
+``act_shift``. Every capture lane also keeps one ``bz_tmr_reg`` copy of the quarter
+of the word in its input register (``u_input_quarter``), which selects its pedestal,
+gain and threshold words inside the lane. The copy is loaded with
 the slot phase, which is the quarter of the next cycle because the phase steps by
 one in every cycle after lock. For the same reason ``bz_encoder`` keeps a
 ``bz_tmr_reg`` of the phase, loaded with the phase plus one, for the enables of its

@@ -80,9 +80,7 @@ module bz_capture
   logic [0:0] scale_error;
 
   // lanes
-  logic [LanesPerWord-1:0][PedestalWidth-1:0] pedestal_used;
-  logic [LanesPerWord-1:0][GainWidth-1:0] gain_used;
-  logic [LanesPerWord-1:0][ZsThresholdWidth-1:0] threshold_used;
+  logic [PhaseWidth-1:0] input_quarter_d;
   logic [LanesPerWord-1:0] pedestal_fail;
   logic [LanesPerWord-1:0] gain_fail;
   logic [LanesPerWord-1:0] threshold_fail;
@@ -97,7 +95,6 @@ module bz_capture
   logic [LanesPerWord-1:0] act_error;
   logic [LanesPerWord-1:0] raw_delay_error;
   logic [LanesPerWord-1:0] raw_error;
-  logic [LanesPerWord-1:0][PhaseWidth-1:0] input_quarter;
   logic [LanesPerWord-1:0] select_mismatch;
   logic [LanesPerWord-1:0] shift_mismatch;
   logic [3:0] bank_mismatch;
@@ -254,50 +251,53 @@ module bz_capture
       .mismatch_o(mismatch[TmrFraming])
   );
 
-  // Parameter selection by quarter. Every lane keeps its own copy of the quarter of the
-  // word in its input register, so that the selects do not fan out from the slot grid
-  // over all lanes. The copy is loaded with the phase, which is the quarter of the next
-  // cycle because the phase steps by one every cycle after lock.
-  for (genvar j = 0; j < LanesPerWord; j++) begin : g_select
-    bz_tmr_reg #(
-        .T         (logic [PhaseWidth-1:0]),
-        .ResetValue(FirstQuarter)
-    ) u_input_quarter (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .en_i      (1'b1),
-        .d_i       (slot_i.locked ? slot_i.phase : FirstQuarter),
-        .q_o       (input_quarter[j]),
-        .mismatch_o(select_mismatch[j])
-    );
-
-    assign pedestal_used[j] = pedestal_words[{input_quarter[j], LaneIndexWidth'(j)}];
-    assign gain_used[j] = gain_words[{input_quarter[j], LaneIndexWidth'(j)}];
-    assign threshold_used[j] = threshold_words[{input_quarter[j], LaneIndexWidth'(j)}];
-    assign pedestal_fail[j] = pedestal_error[{input_quarter[j], LaneIndexWidth'(j)}];
-    assign gain_fail[j] = gain_error[{input_quarter[j], LaneIndexWidth'(j)}];
-    assign threshold_fail[j] = threshold_error[{input_quarter[j], LaneIndexWidth'(j)}];
-  end
+  // quarter of the next cycle, for the lanes' copies
+  assign input_quarter_d = slot_i.locked ? slot_i.phase : FirstQuarter;
 
   // lanes
   for (genvar j = 0; j < LanesPerWord; j++) begin : g_lane
+    logic [WordsPerFrame-1:0][PedestalWidth-1:0] pedestal_candidates;
+    logic [WordsPerFrame-1:0][GainWidth-1:0] gain_candidates;
+    logic [WordsPerFrame-1:0][ZsThresholdWidth-1:0] threshold_candidates;
+    logic [WordsPerFrame-1:0] pedestal_candidate_error;
+    logic [WordsPerFrame-1:0] gain_candidate_error;
+    logic [WordsPerFrame-1:0] threshold_candidate_error;
+
+    // channel 16q + j of every quarter q
+    for (genvar q = 0; q < WordsPerFrame; q++) begin : g_quarter
+      assign pedestal_candidates[q] = pedestal_words[q*LanesPerWord+j];
+      assign gain_candidates[q] = gain_words[q*LanesPerWord+j];
+      assign threshold_candidates[q] = threshold_words[q*LanesPerWord+j];
+      assign pedestal_candidate_error[q] = pedestal_error[q*LanesPerWord+j];
+      assign gain_candidate_error[q] = gain_error[q*LanesPerWord+j];
+      assign threshold_candidate_error[q] = threshold_error[q*LanesPerWord+j];
+    end
+
     bz_capture_lane u_lane (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .sample_i         (fe_data_i[j*SampleWidth+:SampleWidth]),
-        .pedestal_i       (pedestal_used[j]),
-        .gain_i           (gain_used[j]),
-        .threshold_i      (threshold_used[j]),
+        .pedestal_words_i (pedestal_candidates),
+        .gain_words_i     (gain_candidates),
+        .threshold_words_i(threshold_candidates),
+        .pedestal_error_i (pedestal_candidate_error),
+        .gain_error_i     (gain_candidate_error),
+        .threshold_error_i(threshold_candidate_error),
+        .quarter_i        (input_quarter_d),
         .scale_i          (scale_word[0]),
         .act_shift_i      (cfg_i.act_shift),
         .energy_o         (lane_energy[j]),
         .raw_o            (lane_raw[j]),
         .act_o            (lane_act[j]),
+        .pedestal_fail_o  (pedestal_fail[j]),
+        .gain_fail_o      (gain_fail[j]),
+        .threshold_fail_o (threshold_fail[j]),
         .input_error_o    (input_error[j]),
         .energy_error_o   (energy_error[j]),
         .act_error_o      (act_error[j]),
         .raw_delay_error_o(raw_delay_error[j]),
         .raw_error_o      (raw_error[j]),
+        .select_mismatch_o(select_mismatch[j]),
         .shift_mismatch_o (shift_mismatch[j])
     );
   end
@@ -650,9 +650,11 @@ module bz_capture
                    |=> act_suspect_o);
 
   // the lanes' quarter copies agree with the side-band
-  a_input_quarter :
-  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-                   side1.valid |-> input_quarter == {LanesPerWord{side1.quarter}});
+  for (genvar j = 0; j < LanesPerWord; j++) begin : g_check_quarter
+    a_input_quarter :
+    assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                     side1.valid |-> g_lane[j].u_lane.input_quarter == side1.quarter);
+  end
 
   a_hold_quarter :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)

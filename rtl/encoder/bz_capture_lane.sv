@@ -1,23 +1,31 @@
 module bz_capture_lane
   import bz_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic [                 2:0] rst_ni,
-    input  logic [     SampleWidth-1:0] sample_i,
-    input  logic [   PedestalWidth-1:0] pedestal_i,
-    input  logic [       GainWidth-1:0] gain_i,
-    input  logic [ZsThresholdWidth-1:0] threshold_i,
-    input  logic [      ScaleWidth-1:0] scale_i,
-    input  logic [      ShiftWidth-1:0] act_shift_i,
-    output logic [     EnergyWidth-1:0] energy_o,
-    output logic [     SampleWidth-1:0] raw_o,
-    output logic [        ActWidth-1:0] act_o,
-    output logic                        input_error_o,
-    output logic                        energy_error_o,
-    output logic                        act_error_o,
-    output logic                        raw_delay_error_o,
-    output logic                        raw_error_o,
-    output logic                        shift_mismatch_o
+    input  logic                                           clk_i,
+    input  logic [              2:0]                       rst_ni,
+    input  logic [  SampleWidth-1:0]                       sample_i,
+    input  logic [WordsPerFrame-1:0][   PedestalWidth-1:0] pedestal_words_i,
+    input  logic [WordsPerFrame-1:0][       GainWidth-1:0] gain_words_i,
+    input  logic [WordsPerFrame-1:0][ZsThresholdWidth-1:0] threshold_words_i,
+    input  logic [WordsPerFrame-1:0]                       pedestal_error_i,
+    input  logic [WordsPerFrame-1:0]                       gain_error_i,
+    input  logic [WordsPerFrame-1:0]                       threshold_error_i,
+    input  logic [   PhaseWidth-1:0]                       quarter_i,
+    input  logic [   ScaleWidth-1:0]                       scale_i,
+    input  logic [   ShiftWidth-1:0]                       act_shift_i,
+    output logic [  EnergyWidth-1:0]                       energy_o,
+    output logic [  SampleWidth-1:0]                       raw_o,
+    output logic [     ActWidth-1:0]                       act_o,
+    output logic                                           pedestal_fail_o,
+    output logic                                           gain_fail_o,
+    output logic                                           threshold_fail_o,
+    output logic                                           input_error_o,
+    output logic                                           energy_error_o,
+    output logic                                           act_error_o,
+    output logic                                           raw_delay_error_o,
+    output logic                                           raw_error_o,
+    output logic                                           select_mismatch_o,
+    output logic                                           shift_mismatch_o
 );
 
   localparam int unsigned ProductWidth = SampleWidth + GainWidth;
@@ -32,6 +40,10 @@ module bz_capture_lane
     logic [EnergyWidth-1:0] energy;
   } energy_t;
 
+  logic [PhaseWidth-1:0] input_quarter;
+  logic [PedestalWidth-1:0] pedestal;
+  logic [GainWidth-1:0] gain;
+  logic [ZsThresholdWidth-1:0] threshold;
   logic [SampleWidth-1:0] sample_q;
   energy_t energy_d;
   energy_t energy_q;
@@ -60,16 +72,40 @@ module bz_capture_lane
       .error_o(input_error_o)
   );
 
+  // Own copy of the quarter of the word in the input register, so that the select does
+  // not fan out from the slot grid. It is loaded with the phase, which is the quarter of
+  // the next cycle because the phase steps by one in every cycle after lock.
+  bz_tmr_reg #(
+      .T         (logic [PhaseWidth-1:0]),
+      .ResetValue('0)
+  ) u_input_quarter (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (quarter_i),
+      .q_o       (input_quarter),
+      .mismatch_o(select_mismatch_o)
+  );
+
+  // The words come straight from the bank registers and are not registered here, so that
+  // a scrub write in the cycle of use takes effect only at the next use.
+  assign pedestal = pedestal_words_i[input_quarter];
+  assign gain = gain_words_i[input_quarter];
+  assign threshold = threshold_words_i[input_quarter];
+  assign pedestal_fail_o = pedestal_error_i[input_quarter];
+  assign gain_fail_o = gain_error_i[input_quarter];
+  assign threshold_fail_o = threshold_error_i[input_quarter];
+
   // pedestal, gain, saturation and zero suppression
   always_comb begin
-    {below, difference} = {1'b0, sample_q} - {1'b0, pedestal_i};
+    {below, difference} = {1'b0, sample_q} - {1'b0, pedestal};
     diff = below ? '0 : difference;
-    shifted = ShiftedWidth'((ProductWidth'(diff) * ProductWidth'(gain_i)) >> GainShift);
+    shifted = ShiftedWidth'((ProductWidth'(diff) * ProductWidth'(gain)) >> GainShift);
     energy_clamped = (shifted > ShiftedWidth'(EnergyMax)) ? EnergyMax : shifted[EnergyWidth-1:0];
 
     // No threshold exceeds the clamp value, so the unclamped energy is compared, which
     // keeps the clamp off the path to the register.
-    keep = shifted >= ShiftedWidth'(threshold_i);
+    keep = shifted >= ShiftedWidth'(threshold);
     energy_d.energy = keep ? energy_clamped : '0;
     energy_d.raw = keep ? diff : '0;
   end
@@ -148,7 +184,7 @@ module bz_capture_lane
   assert property (@(posedge clk_i) !keep |-> energy_d.energy == '0 && energy_d.raw == '0);
 
   a_energy_bound :
-  assert property (@(posedge clk_i) keep |-> energy_d.energy >= threshold_i);
+  assert property (@(posedge clk_i) keep |-> energy_d.energy >= threshold);
 `endif
 
 endmodule

@@ -43,8 +43,11 @@ switch -glob $block {
     set shared_inputs {grid_suspect_i act_error_i*}
   }
   bz_capture_lane {
-    # samples come from the front-end pins, and parameters through the quarter select
-    set shared_inputs {sample_i* pedestal_i* gain_i* threshold_i*}
+    # Samples come from the front-end pins and the quarter through the lock select. The
+    # parameter words are the bank registers themselves. Their error bits pass only the
+    # bank's parity tree, so they keep the default arrival, which leaves the parity report
+    # behind the lane's select its half of the period.
+    set shared_inputs {sample_i* quarter_i*}
   }
 }
 

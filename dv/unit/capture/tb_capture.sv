@@ -767,8 +767,8 @@ module tb_capture;
       9:  dut.u_meta_pending.g_copy[0].value_q[1] = !dut.u_meta_pending.g_copy[0].value_q[1];
       10: dut.u_param_hit.g_copy[1].value_q[12] = !dut.u_param_hit.g_copy[1].value_q[12];
       11: begin
-        dut.g_select[3].u_input_quarter.g_copy[0].value_q[1] =
-            !dut.g_select[3].u_input_quarter.g_copy[0].value_q[1];
+        dut.g_lane[3].u_lane.u_input_quarter.g_copy[0].value_q[1] =
+            !dut.g_lane[3].u_lane.u_input_quarter.g_copy[0].value_q[1];
       end
       12, 13, 14: begin
         int unsigned b;
