@@ -37,6 +37,8 @@ of one change. A file that the revision does not hold counts as added whole.
 | M35 to M44 | 5 | the decoder and the units it changed: control rows in `rtl/store` and the register file and SEU manager, datapath rows in `rtl/decoder` and `bz_encoder.sv` (`draw 10 5` with `DRAW_CONTROL` and `DRAW_DATAPATH` naming those files) |
 | M45 to M54 | 6 | lines added by the layer-shape change (`draw 10 6` with `DRAW_SINCE=efab936`). `DRAW_CONTROL` names the register file, the SEU manager and `bz_conv_filter.sv`, whose shape copy, selects and output forcing are control logic, because the first two hold only four candidate lines. All five control rows fell in `bz_conv_filter.sv`, two of them (M45, M46) on its product loops. `DRAW_DATAPATH` names the other files of `rtl/encoder` and `rtl/decoder` that the change touched, without `bz_dec_act_delay.sv` |
 | M55, M56 | 7 | two datapath rows in place of M34 and M44 (`draw 2 7 datapath` with the files and revision of seed 6) |
+| M57, M58 | 8 | two datapath rows in place of M20 and M27 (`draw 2 8 datapath`) |
+| M59 to M66 | 9 | lines added by the dead-channel mask (`draw 8 9` with `DRAW_SINCE=2a12dc9`). `DRAW_CONTROL` names `bz_capture.sv`, whose side-band, parity stage ties, quarter and suspect logic are control logic, and the register file. `DRAW_DATAPATH` names `bz_capture_lane.sv` and `bz_capture_mask.sv`. The package and `bz_conv.sv`, which the change also touched, hold no candidate line. No row fell in the register file |
 
 ## Rows that leave the table
 
@@ -55,3 +57,5 @@ highest number in `table.tsv` and `removed.tsv`, so a number is never reused.
 | M29 | its line went when the dense layer was split into one slice per latent |
 | M44 | its line went when the activation delay became a ring of entries written and read by pointer, so no stage flag is left |
 | M34 | its line went when the weight check was narrowed to the lanes that the shape reads, and the line now tests `row_errors_used`, which is another fault |
+| M20 | its line went when the lane stages were merged, and the difference is now clamped from the borrow of one subtraction, which is another fault |
+| M27 | its line went when each parity check was tied to the stage of the word that its register holds, and the energy register is now checked in stage 2 by another line |
