@@ -27,7 +27,8 @@ module tb_slowctrl;
       anomaly_mode: '0,
       dec_dense_shift: 5'd6,
       dec_conv_shift: 5'd8,
-      shape: 11'h7FF
+      shape: 11'h7FF,
+      dead_mask: '0
   };
   localparam int unsigned Rates[3] = '{100, 400, 1000};
   localparam logic [6:0] OtherAddrs[5] = '{7'h48, 7'h4C, 7'h4F, 7'h50, 7'h2D};
@@ -313,6 +314,7 @@ module tb_slowctrl;
     logic [4:0] dec_dense_shift;
     logic [4:0] dec_conv_shift;
     logic [10:0] shape;
+    logic [63:0] dead_mask;
     logic [12:0] param_addr;
     logic [15:0] readback;
     bit readback_uncorrectable;
@@ -346,6 +348,7 @@ module tb_slowctrl;
     model.dec_dense_shift = 6;
     model.dec_conv_shift = 8;
     model.shape = 11'h7FF;
+    model.dead_mask = '0;
     model.param_addr = 0;
     model.readback = 0;
     model.readback_uncorrectable = 0;
@@ -447,7 +450,7 @@ module tb_slowctrl;
     end
     case (addr)
       8'h00: value = 8'hB2;
-      8'h01: value = 8'h03;
+      8'h01: value = 8'h04;
       8'h02: value = {7'b0, model.run_request};
       8'h03:
       value = {
@@ -473,6 +476,8 @@ module tb_slowctrl;
       8'h12: value = {3'b0, model.dec_dense_shift};
       8'h13: value = {3'b0, model.dec_conv_shift};
       8'h18: value = {6'b0, model.readback_valid, model.readback_uncorrectable};
+      8'h54, 8'h55, 8'h56, 8'h57, 8'h58, 8'h59, 8'h5A, 8'h5B:
+      value = model.dead_mask[8*(addr-8'h54)+:8];
       default: value = 0;
     endcase
     return value;
@@ -515,6 +520,10 @@ module tb_slowctrl;
         if (model.run) model_refuse(0);
         else if (!model_shape_allowed({data[2:0], model.staging})) model_refuse(0, 1);
         else model.shape = {data[2:0], model.staging};
+      end
+      8'h54, 8'h55, 8'h56, 8'h57, 8'h58, 8'h59, 8'h5A, 8'h5B: begin
+        if (model.run) model_refuse(0);
+        else model.dead_mask[8*(addr-8'h54)+:8] = data;
       end
       8'h0E, 8'h10, 8'h14, 8'h16, 8'h52: model.staging = data;
       8'h15: begin
@@ -1121,6 +1130,45 @@ module tb_slowctrl;
       reg_write(8'h02, {8'h00});
       reg_write(8'h52, {8'hFF, 8'h07});
       check(cfg.shape == ShapeReset, "SHAPE not written back to its reset value");
+    end
+
+    // DEAD_MASK: each row register is taken in the configuration state and read back, and
+    // every write in the run state is refused as a setting
+    $display("test: dead-channel mask");
+    begin
+      logic [63:0] mask;
+      logic [7:0] data[$];
+      int unsigned refused_before;
+      mask = {$urandom, $urandom};
+      data = {};
+      for (int row = 0; row < 8; row++) data.push_back(mask[8*row+:8]);
+      refused_before = counters[CntRefusedWrites];
+      reg_write(8'h54, data);
+      check(cfg.dead_mask == mask, $sformatf("DEAD_MASK holds %h, expected %h", cfg.dead_mask,
+                                             mask));
+      check(counters[CntRefusedWrites] == refused_before, "DEAD_MASK write counted as refused");
+      reg_read(8'h54, 8);
+      reg_write(8'h5B, {8'hA5});
+      mask[63:56] = 8'hA5;
+      check(cfg.dead_mask == mask, "DEAD_MASK7 alone not taken");
+
+      reg_write(8'h04, {8'hFF, 8'hFF, 8'h00, 8'h03});
+      reg_write(8'h02, {8'h01});
+      wait_cycles(4);
+      check(cfg.run, "run state not entered for the DEAD_MASK writes");
+      refused_before = counters[CntRefusedWrites];
+      reg_write(8'h56, {8'h00, 8'hFF});
+      reg_write(8'h54, {8'h3C});
+      check(cfg.dead_mask == mask, "DEAD_MASK written in the run state");
+      check(counters[CntRefusedWrites] == refused_before + 3, $sformatf(
+            "DEAD_MASK in the run state: REFUSED_WRITES %0d, expected %0d",
+            counters[CntRefusedWrites], refused_before + 3));
+      check(sticky[StickyRefused] && !sticky[StickyShapeRefused] && !sticky[StickyLatencyRefused],
+            "DEAD_MASK in the run state: REFUSED alone expected");
+      reg_read(8'h54, 8);
+      reg_write(8'h02, {8'h00});
+      reg_write(8'h54, {8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00});
+      check(cfg.dead_mask == '0, "DEAD_MASK not cleared");
     end
 
     // wide registers through the snapshot
