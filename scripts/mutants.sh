@@ -216,8 +216,8 @@ case "${1:-}" in
     printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_one {}'
     ;;
   verdict | count)
-    # every row killed, gone, not building, or waived (at most two waivers); count leaves
-    # the survivors to the judge of each row
+    # every row killed or waived (at most two waivers); count leaves the survivors to the
+    # judge of each row
     waived=$(waivers)
     if [ "$(wc -w <<< "$waived")" -gt 2 ]; then
       echo "more than two waivers"
@@ -231,13 +231,16 @@ case "${1:-}" in
     echo "$rows rows, $results run, $killed killed, $(grep -c ' BUILD-ERROR ' "$2") not building," \
       "$(grep -c ' GONE ' "$2") gone, survivors: ${survivors:-none}"
     [ "$results" -eq "$rows" ] || exit 1
+    ! grep -qE ' (BUILD-ERROR|GONE) ' "$2" || exit 1
     [ "$1" = count ] || [ -z "$unwaived" ]
     ;;
   judge)
-    # one row's result: a survivor passes only with a waiver
+    # one row's result: a survivor passes only with a waiver, and a row that does not build
+    # or whose line is gone gives no verdict, so it fails until it leaves the table
     read -r id result _ < "$2" || exit 1
     case "$result" in
-      KILLED | GONE | BUILD-ERROR) ;;
+      KILLED) ;;
+      GONE | BUILD-ERROR) echo "$id gives no verdict: $result"; exit 1 ;;
       SURVIVED) grep -qx "$id" <<< "$(waivers)" || { echo "$id survived without a waiver"; exit 1; } ;;
       *) exit 1 ;;
     esac

@@ -6,12 +6,12 @@ each fault the first operator of the script's fixed list that applies). These ar
 deliberate test bugs: `scripts/mutants.sh run` applies each one to a copy of the
 tree under the build folder and runs the test named in its row, never touching the
 product. A row is killed when that test fails on a clean build. A row that does not
-build, or whose line is gone, is reported and leaves the count. `waivers.txt` lists
-survivors accepted with a reason, at most two.
+build, or whose line is gone, gives no verdict and fails until it is mended or leaves
+the table. `waivers.txt` lists survivors accepted with a reason, at most two.
 
 `make ci` runs every row as its own target (`make mutant-M01`), which fails when the
-row survives without a waiver, and closes with `make mutants-count`, which fails when
-a row has no result. The first row of each unit test fills a compiler cache under the
+row survives without a waiver or gives no verdict, and closes with `make mutants-count`,
+which fails when a row has no result or gives no verdict. The first row of each unit test fills a compiler cache under the
 build folder, and the other rows of that unit start after it, so their builds compile
 only the files that the fault changed. `make mutants` runs all rows in one target.
 
