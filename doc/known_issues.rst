@@ -15,53 +15,55 @@ Targets and sign-off
      - Figure and state
    * - Timing of the whole design not shown after placement
      - ``make pnr`` routes single blocks and slices with positive setup and hold slack
-       at both corners. The full design, 1,107,379 cells of which 21 are SRAM macros
+       at both corners. The full design, 1,113,370 cells of which 21 are SRAM macros
        (``make synth``), has not been placed, so the wires between units and between
-       the 16 dense slices are timed only without wires by ``make synth`` (+5.50 ns
-       setup before placement, -0.55 ns hold before the clock tree).
+       the 16 dense slices are timed only without wires by ``make synth`` (+4.60 ns
+       setup before placement, in a capture lane's merged stage, and -0.61 ns hold
+       before the clock tree).
    * - Drivers over the fanout limit and thin hold margin in the layouts
-     - Every block of ``make pnr`` that was routed on this revision has no slew or
-       capacitance violation, but drivers remain over the platform's fanout limit of
-       8: 105 in the scorer, 183 in the activation delay and 285 in the decoder's
-       dense group. The worst hold slack at the fast corner, +0.19 to +0.20 ns, is
-       positive but at or below the flow's 0.2 ns repair margin. The dense group was
-       laid out on the RTL before its copy of LATENTS and DEC_FILTERS.
+     - Every block of ``make pnr`` that was routed on this revision or the layer-shape
+       revision has no slew or capacitance violation, but drivers remain over the
+       platform's fanout limit of 8: 1 in the capture lane, 33 in the mask stage, 64
+       in the convolution's filter unit, 129 in the dense latent, 105 in the scorer,
+       45 in the transposed-convolution filter, 183 in the activation delay and 285 in
+       the decoder's dense group. The worst hold slack at the fast corner is positive
+       everywhere but at or below the flow's 0.2 ns repair margin in most blocks, and
+       +0.15 ns in the capture lane. The dense group was laid out on the RTL before its
+       copy of LATENTS and DEC_FILTERS.
    * - Gate-level test without delays and on the trigger link only
      - ``make gate`` simulates the netlist of ``make synth`` in Icarus from X without
        the cell delays (``-gno-specify``), so it shows function and a known state
        after reset, not timing. The golden copy is deposited into the SRAM models
-       rather than loaded over I2C, only the four shifts and CTRL are written and
-       STATUS is read over I2C, and the readout link, fast commands, upsets and the
-       layer shapes are not exercised at gate level. The frame test last passed on
-       the netlist before the layer shapes (200 of 200 frames with the decoder
-       enabled), and was not repeated on this revision.
-   * - Layouts of the convolution filter and the dense latent not finished
-     - With the layer-shape selects, ``make pnr PNR_BLOCK=bz_conv_filter`` (filter unit
-       1, 32,033 cells after synthesis) had 27,098 violations after its first pass of
-       detailed routing, and ``make pnr PNR_BLOCK=bz_dense_latent`` (33,263 cells)
-       8,027 after its second, when both runs were stopped to free the machine. There
-       are no final figures for either block on this revision. The release 1.0
-       layouts of both blocks passed.
+       rather than loaded over I2C, only the settings of the case set and CTRL are
+       written and STATUS is read over I2C, and the readout link, fast commands and
+       upsets are not exercised at gate level. On this revision's netlist the frame
+       test ran one mask group (eight random channels in the reset shape, 120
+       frames), not the plain set of 200 frames.
    * - Layouts not repeated on this revision
-     - The latency buffer, the capture lane, the transposed-convolution filter and the
-       error stage were not laid out again. The transposed-convolution filter changed
-       with the layer shapes (its copy of DEC_FILTERS and the gating of its sums and
-       parity), the others did not change since their last layout.
+     - The latency buffer (last laid out on release 1.0), the decoder's error stage and
+       the decoder's dense group (both on the decoder revision) were not laid out on
+       this revision or the layer-shape revision. None of them changed since, except
+       the dense group's copy of LATENTS and DEC_FILTERS and the latent mask of its
+       weight checks, which came with the layer shapes. A layout of the error stage on
+       this revision was started and had not finished routing (4,854 violations after
+       its third pass of detailed routing) when the revision was closed. The scorer, the
+       activation delay, the convolution's filter unit, the dense latent and the
+       transposed-convolution filter were laid out on the layer-shape RTL, which this
+       revision does not change in those units.
    * - ``make ci`` run time
-     - ``.ci/run`` passes from a clean clone with an empty HOME in 72 minutes
-       (4,346 s) on an 8-core machine with five layouts running beside it for most
-       of the run. It was not measured on an idle machine on this revision. The
-       previous revision took 23 minutes 16 seconds on an idle machine, and this
-       revision adds eight top-level tests of about 20 seconds to 2.5 minutes each
-       (measured under load), two accuracy passes and twelve mutants. The aim is
-       about 30 minutes.
+     - ``.ci/run`` passes from a clean clone with an empty HOME in 41 minutes 46
+       seconds (2,506 s, 224 CPU minutes) on an 8-core machine with two layouts and a
+       gate-level simulation running beside it, so this is not an idle figure. The
+       layer-shape revision passed its landing check in 30 minutes 48 seconds (1,848 s)
+       on an otherwise idle machine. This revision adds six top-level tests of about
+       half a minute to four minutes each (measured under load), one unit test, an
+       accuracy pass and ten mutants. The aim is about 30 minutes.
    * - Top-level tests on more seeds
-     - On this revision only the CI seed (1) runs every top-level test. Seeds 2 to 6
-       were started and stopped after nine tests of seed 1, to free the machine for
-       the layouts and ``.ci/run``. On the previous revision every top-level test
-       passed on seed 2, and seeds 3 to 6 were last run on release 1.0. The
-       ``make campaign-long`` run of 1,500 upsets on each of its four seeds, two of
-       them in a layer shape, was not repeated; a run of 300 upsets per seed passed.
+     - Every one of the 51 top-level tests of the layer-shape revision passes on each
+       of seeds 2 to 6 (``make seeds``). On this revision only the CI seed (1) runs
+       every top-level test, and the four mask tests of the control path
+       (``top-mask_latency``, ``top-mask_refused``, ``top-mask_copy_upset`` and
+       ``top-mask_parity_upset``) also passed on seeds 2 and 3.
 
 Design weaknesses
 -----------------
@@ -161,3 +163,29 @@ Design weaknesses
        ``cov_conv_step0_stride1`` show each unit's ``u_shape`` copy at stride 1 while a
        frame's words arrive in the run state, not a non-zero output of each unit.
        ``top-shape_vectors`` compares every output of those units with NumPy.
+   * - Mask shower channels forced by the test
+     - ``top-mask_shower`` fixes three dead and three saturated channels from its seed,
+       masks them and checks every frame and record against the model. The digitizer
+       model's own random dead and saturated channels in later frames stay unmasked
+       and are checked against the model only.
+   * - Mask cover points read the setting
+     - The cover points of the mask (every neighbor count, each row and edge, a lower
+       neighbor in the next word) are computed from the voted DEAD_MASK while frames
+       arrive in the run state, not from a replaced value at the capture output.
+       ``top-mask_vectors`` compares every output with NumPy for masks of each kind,
+       and ``unit-capture`` and ``unit-mask`` check the replaced values themselves.
+   * - Score and raw energy sum seen only through the link
+     - The score and the unshifted energy sum are not visible at the ports, so the
+       top-level mask tests check them through the distance bits and the shifted
+       energy sum. The transaction-level model is compared with NumPy on both values.
+   * - Parity error bits through the capture lane
+     - The parity-error bits of a lane's pedestal, gain and threshold words pass through
+       the lane's quarter select to the parity report without a register. The block
+       constraint of ``make pnr`` gives them the arrival of a register output, although
+       they leave the bank's parity tree, which ``make synth SYNTH_TOP=bz_capture``
+       times at about 1.5 ns. The path from the bank to the report register has more
+       than 12 ns of slack there, before placement.
+   * - Mutants first stopped by a design assertion
+     - M64, M65 and M66 in the mask stage first fire the stage's own ``a_masked``
+       assertion in ``unit-capture``. With assertions off, the testbench's reference
+       fails them too.

@@ -9,8 +9,9 @@ ones are read out on a second link. A decoder rebuilds the activation grid from 
 latents, and its squared reconstruction error can set the anomaly bits in place of the
 distance score or together with it. The network's shape (convolution stride and
 filters, latents in use, decoder filters) is programmable within the built arrays at
-the same schedule. Control state is triplicated, parameters are scrubbed from SECDED
-golden copies, and datapath registers carry parity.
+the same schedule. Dead channels can be masked, and a masked channel's activation is
+then the rounded mean of its live neighbors. Control state is triplicated, parameters
+are scrubbed from SECDED golden copies, and datapath registers carry parity.
 
 ```
              fe_* (192 b / cycle)
@@ -70,6 +71,11 @@ golden copies, and datapath registers carry parity.
   32-cycle latency. Outputs of filters, lanes, steps and latents not in use are 0, only
   the words that a shape reads are parity-checked, and a shape that the arrays cannot
   run is refused.
+- Dead-channel masking in DEAD_MASK0 to DEAD_MASK7: a masked channel's activation is
+  replaced by the rounded mean of its live neighbors above, below, left and right,
+  before the convolution and the decoder's error, and it adds nothing to the energy
+  sum. The latency buffer keeps its raw value. The capture lanes merge two stages to
+  make room for the mask stage, so every later cycle is unchanged.
 
 The ports, formats, registers and error behaviour are specified in
 `doc/interface.rst`. The unit structure and internal timing are in `doc/design.rst`,
@@ -97,16 +103,16 @@ with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree with
 
 | Target | What it does |
 |---|---|
-| `make unit-<name>` | one unit test in `dv/unit/<name>` |
+| `make unit-<name>` | one unit test in `dv/unit/<name>` (`unit-mask` checks the interpolation for every neighbor count and sum) |
 | `make top-build`, `make top-<name>` | the top-level testbench and one of its tests; the build first lists every flop and memory of the elaborated design as upset targets |
 | `make top-campaign` | random single upsets of flops and SRAM bits under full traffic, every frame and record against the model |
-| `make campaign-long` | the same on seeds 101 to 104 with 1,500 upsets each, outside `make ci` |
+| `make campaign-long` | the same on seeds 101 to 104 with 1,500 upsets each, seeds 103 and 104 in the layer shape 0x0371 and seeds 102 and 104 with 18 channels masked, outside `make ci` |
 | `make seeds SEEDS="2 3 4 5 6"` | every top-level test on more seeds, outside `make ci` |
 | `make accuracy` | latents of the RTL against the floating-point network |
 | `make top-full_load_enc0` to `enc3`, `make top-full_load_dec0` to `dec3` | every parameter word of both stores loaded and read back over I2C at 1 Mbit/s, split by address range into eight tests that run side by side |
 | `make mutant-<id>`, `make mutants` | one-line RTL faults against the tests that should catch them (`dv/mutants`) |
 | `make synth` | synthesis to SG13G2 cells mapped for delay at 64 MHz, the triplication check, design-rule repair and pre-placement timing per unit (OpenROAD); `SYNTH_TOP=<unit>` times one unit alone |
-| `make gate` | the netlist of `make synth` in Icarus from X with the project's SRAM models: control outputs known after reset (`GATE_ARGS=+RESET_ONLY`), or the four shifts and the run request over I2C at 1 Mbit/s and the 200 NumPy frames of `dv/tests/cases` compared on the trigger link (`GATE_ARGS=+FRAMES=<n>` takes fewer); `GATE_NETLIST` names another netlist |
+| `make gate` | the netlist of `make synth` in Icarus from X with the project's SRAM models: control outputs known after reset (`GATE_ARGS=+RESET_ONLY`), or the four shifts and the run request over I2C at 1 Mbit/s and the 200 NumPy frames of `dv/tests/cases` compared on the trigger link (`GATE_ARGS=+FRAMES=<n>` takes fewer, `+MASK_SET=<mask>` runs one mask group of the NumPy mask set with its settings and DEAD_MASK written over I2C); `GATE_NETLIST` names another netlist |
 | `make gate-rtl` | the testbench of `make gate` on the RTL in Verilator, to check the testbench itself |
 | `make pnr` | place and route of single blocks with the OpenROAD flow, `PNR_BLOCK` picks them |
 
@@ -132,69 +138,79 @@ convolution are far past 40,000 cells, so one slice of each is laid out. The sli
 the transposed convolution is one filter with its weights, products and partial sums,
 and the sum across filters, the carried partial sums, the bias and the requantization
 lie outside it. The slice of the convolution is filter unit 1, which has both the
-window and the weight selects of the stride. The decoder's error stage and activation
-delay are laid out whole. The decoder's dense group is placed at 30 % utilization
-instead of 45 %, because its row selects left detailed routing congested in Metal2 at
-45 %. An input driven by a register of the neighbouring unit is budgeted 20 %
+window and the weight selects of the stride. Capture is laid out as one lane, which
+selects its own parameter words, and its mask stage whole. The decoder's error stage
+and activation delay are laid out whole. The decoder's dense group and the
+convolution's filter unit are placed at 30 % utilization instead of 45 %, because
+their row and stride selects left detailed routing congested in Metal2 at 45 %. An input driven by a register of the neighbouring unit is budgeted 20 %
 of the period outside the block, an output caught by a register of the neighbour
 also 20 %, and a port with logic on both sides half the period.
 
 | Block | Layout | Cells after synthesis |
 |---|---|---|
 | `bz_latency_buffer` | whole unit, 17 SRAM macros in four pairs of rows facing one pin channel each, 1.77 x 1.63 mm die | 1,137 and 17 macros |
-| `bz_capture_lane` | one of the 64 capture lanes | 3,159 |
+| `bz_capture_lane` | one of the 16 capture lanes, with its quarter select of the pedestal, gain and threshold words | 3,237 |
+| `bz_capture_mask` | the dead-channel mask stage of capture, whole | 18,183 |
 | `bz_scorer` | whole unit | 20,111 |
 | `bz_conv_filter` | filter unit 1 of eight, with both selects of the stride | 32,033 |
-| `bz_dense_latent` | one of the 16 latents | 33,263 |
+| `bz_dense_latent` | one of the 16 latents | 33,439 |
 | `bz_dec_dense_group` | one of the eight filter groups of the decoder's dense layer | 38,196 |
-| `bz_dec_tconv_filter` | one of the eight filters of the transposed convolution, without the sum across filters | 14,022 |
+| `bz_dec_tconv_filter` | one of the eight filters of the transposed convolution, without the sum across filters | 18,433 |
 | `bz_dec_error` | whole unit | 10,138 |
 | `bz_dec_act_delay` | whole unit | 15,130 |
 
 ## Release
 
 Release 1.0 is the design without the decoder. The revision before this one added the
-decoder, its weight store and the reconstruction score. This revision adds the
-programmable layer shapes and rebuilds the decoder's activation delay as entries
-written in turn. Figures marked "release 1.0" or "previous revision" in the table below
-were measured on that RTL and have not been repeated on this revision. Every other
-figure was measured on this revision's RTL.
+decoder, its weight store and the reconstruction score, and the next one the
+programmable layer shapes, with the decoder's activation delay rebuilt as entries
+written in turn. This revision adds dead-channel masking and merges two stages of
+each capture lane. Figures marked "release 1.0", "decoder revision" or "layer-shape
+revision" in the table below were measured on that RTL and have not been repeated on
+this revision. Every other figure was measured on this revision's RTL.
 
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| latency, word 3 to trigger word 0 | 32 cycles on every frame of every top-level test, in every anomaly mode and in 17 layer shapes (54,927 frames in `top-shape_latency`) | 32 cycles, every frame | `make top-latency`, `make top-sustained`, `make top-dec_latency`, `make top-shape_latency` |
-| throughput | one frame per slot over 5,000 slots in distance mode and 5,200 slots in the reconstruction, either and both modes, and over at least 2,000 slots in each of six shapes, none lost | one frame per slot | `make top-sustained`, `make top-dec_latency`, `make top-shape_latency` |
+| latency, word 3 to trigger word 0 | 32 cycles on every frame of every top-level test, in every anomaly mode and in 17 layer shapes (54,927 frames in `top-shape_latency`) and with six dead-channel masks, the whole grid masked among them (39,419 frames in `top-mask_latency`) | 32 cycles, every frame | `make top-latency`, `make top-sustained`, `make top-dec_latency`, `make top-shape_latency`, `make top-mask_latency` |
+| throughput | one frame per slot over 5,000 slots in distance mode and 5,200 slots in the reconstruction, either and both modes, over at least 2,000 slots in each of six shapes, and over 2,000 slots with each of five masks in the reset shape and at stride 1, none lost | one frame per slot | `make top-sustained`, `make top-dec_latency`, `make top-shape_latency`, `make top-mask_latency` |
 | scrub round, word 0 to word 0 | at most 2,560 cycles in both stores, proved for every input sequence with the store enabled | at most 2,560 cycles | `make formal-scrub`, `make formal-scrub_decoder`, `make unit-store` |
-| random single upsets, CI seed | 800 upsets with the decoder enabled (394 in flops, 406 in SRAM) over 111,896 flop bits in 12,826 registers and 331,520 SRAM bits, 157 of them in the decoder and 98 in its store: no unflagged frame or record in 47,112 frames and 9,414 records, no trigger frame failing CRC-8, 32 cycles on every frame, all 267 upset parameter words repaired (141 of them decoder words), the slowest in 2,348 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
-| random single upsets, four seeds | previous revision: 6,000 upsets with the decoder enabled on seeds 101 to 104, no unflagged frame or record in 345,612 frames and 69,344 records, all 2,103 upset parameter words repaired, the slowest in 2,376 cycles. On this revision seeds 103 and 104 run in the shape 0x0371 (stride 1, two filters, eight latents, four decoder filters); a run of 300 upsets per seed passed on all four seeds (125 upsets in words that the shape does not read, the slowest repaired in 2,361 cycles), and the run of 1,500 per seed was not repeated | as above | `make campaign-long` |
+| random single upsets, CI seed | 800 upsets with the decoder enabled (374 in flops, 426 in SRAM) over 111,747 flop bits in 12,850 registers and 331,520 SRAM bits, 146 of them in the decoder and 93 in its store: no unflagged frame or record in 46,658 frames and 9,357 records, no trigger frame failing CRC-8, 32 cycles on every frame, all 269 upset parameter words repaired (137 of them decoder words), the slowest in 2,250 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
+| random single upsets, four seeds | 6,000 upsets with the decoder enabled on seeds 101 to 104, 1,500 each, seeds 103 and 104 in the shape 0x0371 (stride 1, two filters, eight latents, four decoder filters) and seeds 102 and 104 with 18 channels masked (DEAD_MASK 0x910420881D08428B): no unflagged frame or record in 346,553 frames and 69,438 records, no trigger frame failing CRC-8, all 2,119 upset parameter words repaired (707 of them words that the shape does not read), the slowest in 2,370 cycles | as above | `make campaign-long` |
 | decoder words and datapath registers upset | 13 working words (EW, EB, TW, TB and all four RTHR words) and 240 decoder datapath registers upset with the decoder enabled: every one of 38 frames that read a failing word flagged, every word repaired in at most 14 cycles, 239 of the register upsets hit parity, each with a flagged frame, and the test requires a hit for every flagged frame and a flag for every hit; a golden single and double error in the decoder store counted in DEC_GOLDEN_CORRECTED and DEC_GOLDEN_UNCORRECTABLE and logged in DEC_BAD_ADDR with the encoder counters unchanged; the same upsets with the decoder disabled flag and count nothing | every frame that used a failing word or register flagged, the word repaired within 2,560 cycles, nothing flagged or counted with the decoder disabled | `make top-dec_param_upset` |
 | directed upsets of the trigger frame words | all 384 bits of the three copies of the four frame-word registers flipped one at a time, each word in every cycle of its frame: every one of 10,811 frames equal to the model with a good CRC-8 and no suspect bit, TMR_CORRECTED +384 | every upset outvoted, no frame changed | `make top-framer_word_upset` |
-| latents within 1 LSB of the float network | 100.00% of 160,000 latents in the reset shape, 100.00% of 160,000 at stride 1 with two filters and 16 latents, 100.00% of 80,000 at stride 2 with four filters and eight latents (10,000 frames each), every RTL latent equal to the NumPy integer encoder | at least 99% | `make accuracy` |
+| latents within 1 LSB of the float network | 100.00% of 160,000 latents in the reset shape, 100.00% of 160,000 at stride 1 with two filters and 16 latents, 100.00% of 80,000 at stride 2 with four filters and eight latents, 100.00% of 160,000 in the reset shape with eight channels masked (10,000 frames each; the float encoder takes the same interpolated grid), every RTL latent equal to the NumPy integer encoder | at least 99% | `make accuracy` |
 | decoder against the NumPy integer model | every rebuilt activation and every err of 10,000 accuracy frames and of the fixed vector set equal, anomaly bits right in all four modes with thresholds just below and at the error | every value equal | `make accuracy`, `make top-dec_vectors`, `make top-dec_full_scale` |
 | rebuilt activations within 1 LSB of the float decoder fed the same latents | 100.00% of 640,000 rebuilt activations (10,000 frames); both reconstruction bits agree with the float decoder on 99.83% of the frames | reported, no target | `make accuracy` |
 | layer shapes against the NumPy integer model | 640 vectors in four shapes (stride 1 with two filters and 16 latents, stride 1 with one filter, stride 2 with four filters and eight latents, one latent, decoder filters 8, 3, 6 and 1) equal to NumPy in every output, the stride-1 sets with non-zero activations everywhere and random non-zero step-0 dense words | every value equal | `make top-shape_vectors` |
 | refused and changed shapes | the six SHAPE values of stride 1 with three to eight filters refused with REFUSED and SHAPE_REFUSED, SHAPE writes in the run state refused with REFUSED alone, REFUSED_WRITES 9 for 9 refusals; three shapes in turn under traffic, every frame in flight across a change suspect (1,252 slots), 4,451 run-state slots clean, none lost | as specified | `make top-shape_refused`, `make top-shape_change` |
 | upsets in words that a shape reads and does not read | 21 upsets in unread words (step-0 dense words at stride 1, latents, lanes and filters not in use, MEAN and IV, decoder groups past DEC_FILTERS): 32,254 frames equal to the model, none suspect, PARITY_HITS and DEC_PARITY_HITS unchanged, the slowest repaired in 2,338 cycles; 8 upsets in filter-0 and filter-1 words at stride 1: every one of 17 frames that read a failing word suspect, repaired in at most 12 cycles; 126 flips of the 42 new shape copies: TMR_CORRECTED +126, no frame changed or suspect; a reduced shape loaded with zeros in its unread words: counters, BAD_ADDR and DEC_BAD_ADDR see exactly the injected faults over 106,204 cycles | unread words never flag, read words always flag, every word repaired within 2,560 cycles | `make top-shape_unread_upset`, `make top-shape_stride1_upset`, `make top-shape_copy_upset`, `make top-shape_zero_load` |
-| line and branch coverage of the RTL | 97.8% of Verilator's points (805 of 823) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
-| cover points of the test plan | 268 of 268 hit, none of the 268 points named in `doc/test_plan.rst` missing from the data | every point hit | `make ci` (coverage-report) |
-| mutants killed | 49 of 50 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; the twelve rows M45 to M56 over the lines of the layer shapes all killed; M03, M21, M25, M29, M34 and M44 left the table | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| `make ci` run time | 125 targets passed, 0 failed, in 72 minutes (4,346 s) from a clean clone with an empty HOME on a machine of 8 cores, with five layouts running beside it for most of the run; not measured on an idle machine on this revision (the previous revision took 23 minutes 16 seconds idle) | about 30 minutes | `.ci/run` |
-| top-level tests on more seeds | previous revision: every one of the 43 top-level tests passes on seed 2; on this revision seeds 2 to 6 were not run | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
-| triplicated bits kept as three flops | all 4,380 bits of 525 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the shape copies included | every bit | `make synth` |
-| synthesized size | 1,107,379 cells of which 21 are SRAM macros, 16.35 mm2 of standard cells; encoder dense layer 337,102, decoder dense layer 302,219, convolution 147,830, transposed convolution 135,724, capture 46,997, readout 30,697, weight stores 25,047 (encoder) and 24,241 (decoder), scorer 15,935, activation delay 12,633, error stage 10,120, framer 3,584 | | `make synth` |
-| setup slack at 64 MHz, slow corner, before placement | +5.50 ns after design-rule repair, without wires or clock tree (golden SRAM output to the read register of either store); the convolution's worst path, through a shape copy and the selects to a sums register, +7.88 ns; hold -0.55 ns before the clock tree | no negative slack | `make synth` |
+| dead-channel masks against the NumPy integer model | 1,920 vectors with eight masks (corners, edges, masked channels in rows 1, 3 and 5 and in rows 2, 4 and 6, adjacent pairs, a channel with no live neighbor, a whole row, eight random channels) in the reset shape and at stride 1 with two filters, every latent, anomaly bit, energy sum, rebuilt activation and err equal to NumPy, every neighbor count from 0 to 4 present; a shower run of 2,404 frames with three dead and three saturated channels masked, every frame and record equal to the model, the masked saturated channels gone from the energy sum in 1,950 frames and their raw values kept in all 132 records | every value equal | `make top-mask_vectors`, `make top-mask_shower` |
+| interpolation of a masked channel | every sum S for every count of live neighbors n from 0 to 4 (S up to 1,020) equal to (2S + n) div (2n), and every lane's output checked against a reference with true division under random masks | every value equal | `make unit-mask`, `make unit-capture` |
+| DEAD_MASK writes, readback and copies | VERSION 0x04; every DEAD_MASK register taken and read back in the configuration state; 18 writes in the run state refused with REFUSED alone, REFUSED_WRITES +18, the mask unchanged; 36 flips of the three copies of the capture's mask copy under traffic, TMR_CORRECTED +36, all 8,964 frames and 422 records equal to the model and none suspect | as specified | `make top-mask_refused`, `make top-mask_copy_upset`, `make unit-slowctrl` |
+| parity upsets of the capture registers (review finding N1) | 46 flips of the input, energy, activation, raw-delay and raw registers of a lane and the mask stage's hold and output registers, at words 0, 1 and 3 of a slot and in the activation register while it holds the next slot's word 0: of 593 slots judged, exactly the 46 owning slots suspect, raw suspect in the records of the 23 accepted owners only, PARITY_HITS +46 | every hit flags exactly the owning slot | `make top-mask_parity_upset`, `make unit-capture` |
+| line and branch coverage of the RTL | 97.9% of Verilator's points (833 of 851) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
+| cover points of the test plan | 290 of 290 hit, none of the 290 points named in `doc/test_plan.rst` missing from the data | every point hit | `make ci` (coverage-report) |
+| mutants killed | 57 of 58 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; the eight rows M59 to M66 over the lines of the dead-channel mask and the two replacement rows M57 and M58 all killed; M20 and M27 left the table with the merged lane stages, after M03, M21, M25, M29, M34 and M44 | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
+| `make ci` run time | 140 targets passed, 0 failed, in 41 minutes 46 seconds (2,506 s, 224 CPU minutes) from a clean clone with an empty HOME on a machine of 8 cores, with two layouts and a gate-level simulation running beside it; the layer-shape revision passed the landing check in 30 minutes 48 seconds (1,848 s) on an otherwise idle machine | about 30 minutes | `.ci/run` |
+| top-level tests on more seeds | layer-shape revision: every one of the 51 top-level tests passes on each of seeds 2 to 6; this revision: `top-mask_latency`, `top-mask_refused`, `top-mask_copy_upset` and `top-mask_parity_upset` pass on seeds 2 and 3, and the other tests were not run on more seeds | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
+| triplicated bits kept as three flops | all 4,478 bits of 511 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the capture's mask and quarter copies included | every bit | `make synth` |
+| synthesized size | 1,113,370 cells of which 21 are SRAM macros, 16.40 mm2 of standard cells; encoder dense layer 336,979, decoder dense layer 301,972, convolution 147,830, transposed convolution 135,340, capture with the mask stage 53,044, readout 30,697, weight stores 25,047 (encoder) and 24,241 (decoder), scorer 15,904, activation delay 12,633, error stage 10,133, framer 3,584; 25 minutes and 5.1 GB | | `make synth` |
+| setup slack at 64 MHz, slow corner, before placement | +4.60 ns after design-rule repair, without wires or clock tree, in a capture lane's merged pedestal-to-threshold stage (quarter copy through the word select, the gain multiply and the threshold compare to the energy register's parity); the golden SRAM read paths +5.50 ns, the convolution +7.88 ns; hold -0.61 ns before the clock tree | no negative slack | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
-| control outputs after reset, gate-level netlist from X | previous revision: every control output known in each of the 200 cycles after reset, on the netlist with the decoder | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
-| trigger frames of the gate-level netlist from X | previous revision: 200 of 200 frames equal to NumPy in all 128 bits with the decoder enabled (ANOMALY_MODE 0x6, either on bit 0 and reconstruction on bit 1, so that 107 frames carry anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 14,594 cycles in 8,004 s of Icarus with 3.8 GB, most of it at the lowest priority beside other runs | every frame equal, 32 cycles on every frame | `make gate` |
-| layouts of the capture lane and the latency buffer | release 1.0: both routed with 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, positive setup and hold at both corners; their modules changed since only in the parameter banks' width lookup, which gives the same widths; not repeated | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=<block>` |
-| layout of the scorer at 64 MHz, with the shape copy | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.10 ns slow and +3.91 ns fast, hold +0.47 and +0.19 ns, 21,469 cells; 105 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_scorer` |
-| layouts of the convolution filter and the dense latent with the shape logic | not finished, see known issues; release 1.0 layouts of both passed | as above | `make pnr PNR_BLOCK=bz_conv_filter`, `make pnr PNR_BLOCK=bz_dense_latent` |
-| layout of the decoder's activation delay at 64 MHz, entries written in turn, hold repaired to 0.2 ns | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.32 ns slow and +6.40 ns fast, hold +0.47 and +0.19 ns, 17,566 cells; 183 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_act_delay` |
-| layout of the decoder's error stage at 64 MHz (previous revision) | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.34 ns slow and +6.04 ns fast, hold +0.43 and +0.20 ns, 14,480 cells; 39 drivers over the fanout limit of 8 (second attempt, after the parity event of the activation words was raised from a register) | as above | `make pnr PNR_BLOCK=bz_dec_error` |
-| layout of a transposed-convolution filter of the decoder at 64 MHz (previous revision, before its shape copy) | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.12 ns slow and +5.53 ns fast, hold +0.51 and +0.21 ns, 18,577 cells; 43 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_tconv_filter` |
-| layout of a dense group of the decoder at 64 MHz, placed at 30 % utilization | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.61 ns slow and +6.45 ns fast, hold +0.48 and +0.20 ns, 50,399 cells, in 233 minutes on 8 cores shared with other runs; 285 drivers over the fanout limit of 8 (second attempt; the first, at 45 %, did not finish detailed routing); laid out on the RTL before the group's copy of LATENTS and DEC_FILTERS | as above | `make pnr PNR_BLOCK=bz_dec_dense_group` |
+| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on this revision's netlist | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
+| trigger frames of the gate-level netlist from X | 120 of 120 frames equal to NumPy in all 128 bits with eight channels masked (DEAD_MASK 0x02482800C2000000, the random mask group of the NumPy mask set, decoder enabled in ANOMALY_MODE 0x1, 59 frames with anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 21,362 cycles in 3,411 s of Icarus with 3.9 GB beside other runs; decoder revision: 200 of 200 frames of the plain set | every frame equal, 32 cycles on every frame | `make gate GATE_ARGS="+MASK_SET=random +FRAMES=120"` |
+| layout of a capture lane at 64 MHz, merged stages and quarter select | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.68 ns slow and +4.45 ns fast, hold +0.50 and +0.15 ns, 3,420 cells; 1 driver over the fanout limit of 8; the worst path runs from a pedestal word through the merged pedestal-to-threshold stage to the energy register | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_capture_lane` |
+| layout of the capture's mask stage at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +1.53 ns slow and +5.91 ns fast, hold +0.57 and +0.22 ns, 17,387 cells; 33 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_capture_mask` |
+| layout of the latency buffer | release 1.0: routed with 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, positive setup and hold at both corners; its module changed since only in the parameter banks' width lookup, which gives the same widths; not repeated | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
+| layout of the scorer at 64 MHz, with the shape copy | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.10 ns slow and +3.91 ns fast, hold +0.47 and +0.19 ns, 21,469 cells; 105 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_scorer` |
+| layout of the convolution's filter unit 1 at 64 MHz, with the stride selects, placed at 30 % utilization | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.72 ns slow and +4.01 ns fast, hold +0.48 and +0.20 ns, 25,799 cells, in 96 minutes; 64 drivers over the fanout limit of 8 (on the layer-shape RTL, which this revision does not change in the convolution) | as above | `make pnr PNR_BLOCK=bz_conv_filter` |
+| layout of a dense latent at 64 MHz, with the shape logic | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +0.49 ns slow and +3.01 ns fast, hold +0.48 and +0.20 ns, 28,305 cells, in 78 minutes; 129 drivers over the fanout limit of 8 (on the layer-shape RTL, unchanged since) | as above | `make pnr PNR_BLOCK=bz_dense_latent` |
+| layout of the decoder's activation delay at 64 MHz, entries written in turn, hold repaired to 0.2 ns | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.32 ns slow and +6.40 ns fast, hold +0.47 and +0.19 ns, 17,566 cells; 183 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_act_delay` |
+| layout of the decoder's error stage at 64 MHz | decoder revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.34 ns slow and +6.04 ns fast, hold +0.43 and +0.20 ns, 14,480 cells; 39 drivers over the fanout limit of 8 (second attempt, after the parity event of the activation words was raised from a register) | as above | `make pnr PNR_BLOCK=bz_dec_error` |
+| layout of a transposed-convolution filter of the decoder at 64 MHz, with its shape copy | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.20 ns slow and +5.53 ns fast, hold +0.51 and +0.21 ns, 18,512 cells, in 117 minutes; 45 drivers over the fanout limit of 8 (on the layer-shape RTL, unchanged since) | as above | `make pnr PNR_BLOCK=bz_dec_tconv_filter` |
+| layout of a dense group of the decoder at 64 MHz, placed at 30 % utilization | not repeated on this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.61 ns slow and +6.45 ns fast, hold +0.48 and +0.20 ns, 50,399 cells, in 233 minutes on 8 cores shared with other runs; 285 drivers over the fanout limit of 8 (second attempt; the first, at 45 %, did not finish detailed routing); laid out on the RTL before the group's copy of LATENTS and DEC_FILTERS | as above | `make pnr PNR_BLOCK=bz_dec_dense_group` |
 
 The proofs of `make formal` are complete (k-induction or PDR), not bounded: one
 upset copy never changes a voted output, the accept path neither loses nor
