@@ -21,6 +21,7 @@ module tb_gate;
   localparam integer DecParamWords = 2253;
   localparam integer DecModes = 4;
   localparam integer CaseFrames = 200;
+  localparam integer WriteBytes = 10;
   localparam integer I2cHalfBit = 32;
   localparam integer FillCycles = 2747;
   localparam integer Latency = 32;
@@ -30,6 +31,7 @@ module tb_gate;
   localparam [7:0] RegAnomalyMode = 8'h06;
   localparam [7:0] RegActShift = 8'h09;
   localparam [7:0] RegDecDenseShift = 8'h12;
+  localparam [7:0] RegShape = 8'h52;
   localparam [7:0] StatusRun = 8'h02;
   localparam [7:0] StatusDecEnabled = 8'h40;
   localparam [7:0] StatusDecSwept = 8'h80;
@@ -137,8 +139,27 @@ module tb_gate;
   reg decoder_enabled;
   reg [8*64-1:0] cases_dir;
 
-  function automatic integer open_case(input [8*32-1:0] name);
-    reg [8*128-1:0] path;
+  // plain set, or one mask of a mask set: frame n of mask k is line k * case_frames + n
+  // of the expected files, and every mask runs the same frames
+  reg mask_set;
+  reg [8*32-1:0] mask_name;
+  reg [8*32-1:0] mask_cases;
+  reg [8*64-1:0] params_file;
+  reg [8*64-1:0] frames_file;
+  reg [8*64-1:0] expected_file;
+  reg [8*64-1:0] dec_params_file;
+  reg [8*64-1:0] expected_dec_file;
+  reg [8*64-1:0] settings_file;
+  integer case_frames;
+  integer mask_index;
+  integer mask_count;
+  integer first_line;
+  reg [63:0] dead_mask;
+  reg [15:0] shape;
+  integer settings_mode;
+
+  function automatic integer open_case(input [8*64-1:0] name);
+    reg [8*192-1:0] path;
     begin
       $sformat(path, "%0s/%0s", cases_dir, name);
       open_case = $fopen(path, "r");
@@ -152,13 +173,15 @@ module tb_gate;
   task automatic load_cases;
     integer file;
     integer count;
+    integer lines;
     integer fields;
     integer latent[0:19];
+    reg [127:0] frame;
     reg [8*1024-1:0] line;
     reg [8*32-1:0] name;
     integer value;
     begin
-      file = open_case("params.hex");
+      file = open_case(params_file);
       count = 0;
       while (!$feof(file)) begin
         line = 0;
@@ -168,11 +191,11 @@ module tb_gate;
       end
       $fclose(file);
       if (count != ParamWords) begin
-        $display("TEST FAILED gate: %0d words in params.hex", count);
+        $display("TEST FAILED gate: %0d words in %0s", count, params_file);
         $finish;
       end
 
-      file  = open_case("frames.hex");
+      file  = open_case(frames_file);
       count = 0;
       while (!$feof(file)) begin
         line = 0;
@@ -182,48 +205,64 @@ module tb_gate;
       end
       $fclose(file);
       if (count != 4 * frames) begin
-        $display("TEST FAILED gate: %0d words in frames.hex", count);
+        $display("TEST FAILED gate: %0d words in %0s", count, frames_file);
         $finish;
       end
 
-      file  = open_case("expected.txt");
+      file  = open_case(expected_file);
       count = 0;
+      lines = 0;
       while (!$feof(file)) begin
         line = 0;
-        if ($fgets(line, file) && count < frames) begin
+        if ($fgets(line, file)) begin
           fields = $sscanf(
               line,
               "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h",
               latent[0], latent[1], latent[2], latent[3], latent[4], latent[5], latent[6],
               latent[7], latent[8], latent[9], latent[10], latent[11], latent[12], latent[13],
               latent[14], latent[15], latent[16], latent[17], latent[18], latent[19],
-              expected[count]
+              frame
           );
-          if (fields == 21) count = count + 1;
+          if (fields == 21) begin
+            if (lines >= first_line && count < frames) begin
+              expected[count] = frame;
+              count = count + 1;
+            end
+            lines = lines + 1;
+          end
         end
       end
       $fclose(file);
       if (count != frames) begin
-        $display("TEST FAILED gate: %0d frames in expected.txt", count);
+        $display("TEST FAILED gate: %0d frames in %0s", count, expected_file);
+        $finish;
+      end
+      if (mask_set && lines != mask_count * case_frames) begin
+        $display("TEST FAILED gate: %0d lines in %0s, %0d masks of %0d frames named", lines,
+                 expected_file, mask_count, case_frames);
         $finish;
       end
 
-      file  = open_case("settings.txt");
-      count = 0;
-      while (!$feof(file)) begin
-        line = 0;
-        if ($fgets(line, file) && $sscanf(line, "%s %d", name, value) == 2) begin
-          case (name)
-            "act_shift": shifts[0] = value;
-            "conv_shift": shifts[1] = value;
-            "dense_shift": shifts[2] = value;
-            "esum_shift": shifts[3] = value;
-            default: count = count - 1;
-          endcase
-          count = count + 1;
+      // a mask set's shifts are in the settings file of the mask
+      if (mask_set) count = 4;
+      else begin
+        file  = open_case("settings.txt");
+        count = 0;
+        while (!$feof(file)) begin
+          line = 0;
+          if ($fgets(line, file) && $sscanf(line, "%s %d", name, value) == 2) begin
+            case (name)
+              "act_shift": shifts[0] = value;
+              "conv_shift": shifts[1] = value;
+              "dense_shift": shifts[2] = value;
+              "esum_shift": shifts[3] = value;
+              default: count = count - 1;
+            endcase
+            count = count + 1;
+          end
         end
+        $fclose(file);
       end
-      $fclose(file);
       if (count != 4) begin
         $display("TEST FAILED gate: %0d shifts in settings.txt", count);
         $finish;
@@ -251,7 +290,7 @@ module tb_gate;
     reg [8*1024-1:0] line;
     reg [8*32-1:0] name;
     begin
-      file = open_case("dec_params.hex");
+      file = open_case(dec_params_file);
       count = 0;
       while (!$feof(file)) begin
         line = 0;
@@ -261,29 +300,36 @@ module tb_gate;
       end
       $fclose(file);
       if (count != DecParamWords) begin
-        $display("TEST FAILED gate: %0d words in dec_params.hex", count);
+        $display("TEST FAILED gate: %0d words in %0s", count, dec_params_file);
         $finish;
       end
 
       // per frame: 64 rebuilt activations and err, then the distance bits, the
       // reconstruction bits and the anomaly bits of modes 0 to 3, each as bit 1 then bit 0
-      file = open_case("expected_dec.txt");
+      file = open_case(expected_dec_file);
       character = $fgetc(file);
       while (character == "#") begin
         ignored = $fgets(line, file);
         character = $fgetc(file);
       end
       ignored = $ungetc(character, file);
+      for (count = 0; count < first_line; count = count + 1) begin
+        line = 0;
+        if (!$fgets(line, file)) begin
+          $display("TEST FAILED gate: %0s ends before line %0d", expected_dec_file, first_line);
+          $finish;
+        end
+      end
       for (count = 0; count < frames; count = count + 1) begin
         for (field = 0; field < 65; field = field + 1) begin
           if ($fscanf(file, "%d", value) != 1) begin
-            $display("TEST FAILED gate: frame %0d of expected_dec.txt is short", count);
+            $display("TEST FAILED gate: frame %0d of %0s is short", count, expected_dec_file);
             $finish;
           end
         end
         for (field = 0; field < DecModes + 2; field = field + 1) begin
           if ($fscanf(file, "%b", bits[field]) != 1) begin
-            $display("TEST FAILED gate: frame %0d of expected_dec.txt is short", count);
+            $display("TEST FAILED gate: frame %0d of %0s is short", count, expected_dec_file);
             $finish;
           end
         end
@@ -297,22 +343,126 @@ module tb_gate;
       end
       $fclose(file);
 
-      file  = open_case("settings_dec.txt");
-      count = 0;
+      if (mask_set) count = 2;
+      else begin
+        file  = open_case("settings_dec.txt");
+        count = 0;
+        while (!$feof(file)) begin
+          line = 0;
+          if ($fgets(line, file) && $sscanf(line, "%s %d", name, value) == 2) begin
+            case (name)
+              "dec_dense_shift": dec_shifts[0] = value;
+              "dec_conv_shift": dec_shifts[1] = value;
+              default: count = count - 1;
+            endcase
+            count = count + 1;
+          end
+        end
+        $fclose(file);
+      end
+      if (count != 2) begin
+        $display("TEST FAILED gate: %0d shifts in settings_dec.txt", count);
+        $finish;
+      end
+    end
+  endtask
+
+  // every setting of one mask, DEAD_MASK as 16 hex digits with channel 63 first
+  task automatic load_mask_settings;
+    integer file;
+    integer found;
+    integer value;
+    integer stride;
+    integer filters;
+    integer latents;
+    integer dec_filters;
+    reg [8*1024-1:0] line;
+    reg [8*32-1:0] name;
+    begin
+      file = open_case(settings_file);
+      found = 0;
       while (!$feof(file)) begin
         line = 0;
-        if ($fgets(line, file) && $sscanf(line, "%s %d", name, value) == 2) begin
-          case (name)
-            "dec_dense_shift": dec_shifts[0] = value;
-            "dec_conv_shift": dec_shifts[1] = value;
-            default: count = count - 1;
-          endcase
-          count = count + 1;
+        if ($fgets(line, file) && $sscanf(line, "%s", name) == 1 && name != "#") begin
+          if (name == "dead_mask") begin
+            if ($sscanf(line, "%s %h", name, dead_mask) != 2) begin
+              $display("TEST FAILED gate: dead_mask of %0s unreadable", settings_file);
+              $finish;
+            end
+          end else if ($sscanf(line, "%s %d", name, value) != 2) begin
+            $display("TEST FAILED gate: setting %0s of %0s unreadable", name, settings_file);
+            $finish;
+          end else begin
+            case (name)
+              "act_shift": shifts[0] = value;
+              "conv_shift": shifts[1] = value;
+              "dense_shift": shifts[2] = value;
+              "esum_shift": shifts[3] = value;
+              "dec_dense_shift": dec_shifts[0] = value;
+              "dec_conv_shift": dec_shifts[1] = value;
+              "conv_stride": stride = value;
+              "conv_filters": filters = value;
+              "latents": latents = value;
+              "dec_filters": dec_filters = value;
+              "anomaly_mode": settings_mode = value;
+              "frames": case_frames = value;
+              default: begin
+                $display("TEST FAILED gate: unknown setting %0s in %0s", name, settings_file);
+                $finish;
+              end
+            endcase
+          end
+          found = found + 1;
         end
       end
       $fclose(file);
-      if (count != 2) begin
-        $display("TEST FAILED gate: %0d shifts in settings_dec.txt", count);
+      if (found != 13) begin
+        $display("TEST FAILED gate: %0d settings in %0s, 13 wanted", found, settings_file);
+        $finish;
+      end
+      if (stride < 1 || stride > 2 || filters < 1 || filters > 8 || latents < 1 || latents > 16 ||
+          dec_filters < 1 || dec_filters > 8) begin
+        $display("TEST FAILED gate: shape of %0s out of range", settings_file);
+        $finish;
+      end
+      shape = (dec_filters - 1) << 8 | (latents - 1) << 4 | (stride == 2) << 3 | (filters - 1);
+    end
+  endtask
+
+  // place of the mask in the list that the second line of the expected file gives
+  task automatic find_mask_index;
+    integer file;
+    integer character;
+    integer lines;
+    reg listing;
+    reg [8*19-1:0] tail;
+    reg [8*32-1:0] word;
+    begin
+      file = open_case(expected_file);
+      mask_index = -1;
+      mask_count = 0;
+      lines = 0;
+      listing = 1'b0;
+      tail = 0;
+      word = 0;
+      character = $fgetc(file);
+      while (character != -1 && lines < 2) begin
+        if (listing && (character == "," || character == "\n")) begin
+          if (word == mask_name) mask_index = mask_count;
+          mask_count = mask_count + 1;
+          word = 0;
+        end else if (listing && character != " ") word = {word[8*31-1:0], character[7:0]};
+        if (character == "\n") begin
+          lines = lines + 1;
+          listing = 1'b0;
+        end
+        tail = {tail[8*18-1:0], character[7:0]};
+        if (tail == "masks in the order ") listing = 1'b1;
+        character = $fgetc(file);
+      end
+      $fclose(file);
+      if (mask_index < 0) begin
+        $display("TEST FAILED gate: mask %0s not listed in %0s", mask_name, expected_file);
         $finish;
       end
     end
@@ -472,7 +622,8 @@ module tb_gate;
     end
   endtask
 
-  task automatic register_write(input [7:0] pointer, input integer count, input [39:0] data);
+  task automatic register_write(input [7:0] pointer, input integer count,
+                                input [8*WriteBytes-1:0] data);
     integer i;
     begin
       i2c_start();
@@ -542,6 +693,7 @@ module tb_gate;
   integer differing;
   reg [127:0] frame_expected;
   integer mode_value;
+  reg [8*WriteBytes-1:0] mask_bytes;
 
   // The frame test compares the trigger frame of every case frame (+FRAMES=n takes the
   // first n) with NumPy in all 128 bits, tag and CRC-8 included, and wants its word 0
@@ -550,15 +702,53 @@ module tb_gate;
   // that mode, with the CRC-8 formed again over them. A missing frame, an unacknowledged
   // byte, a wrong STATUS, DEC_SWEPT missing at the first poll, an unknown control output in
   // any cycle after reset or the watchdog fails it.
+  //
+  // +MASK_SET=<mask> runs one mask of the NumPy mask set named by +MASK_CASES (mask unless
+  // given) in place of the plain set: that set's words and frames, every setting of the
+  // mask's settings file, the anomaly mode included unless +ANOMALY_MODE names one, and
+  // SHAPE with DEAD_MASK0 to DEAD_MASK7 in one transfer before ANOMALY_MODE. The frames
+  // are compared with the mask's own lines of the expected files.
   initial begin
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
-    if (!$value$plusargs("FRAMES=%d", frames)) frames = CaseFrames;
-    if (!$value$plusargs("ANOMALY_MODE=%d", mode_value)) mode_value = DefaultAnomalyMode;
+    reset_only = $test$plusargs("RESET_ONLY");
+    mask_set = $value$plusargs("MASK_SET=%s", mask_name) && !reset_only;
+    if (!$value$plusargs("MASK_CASES=%s", mask_cases)) mask_cases = "mask";
+    case_frames = CaseFrames;
+    first_line = 0;
+    mask_count = 0;
+    dead_mask = 0;
+    shape = 0;
+    settings_mode = -1;
+    if (mask_set) begin
+      $sformat(params_file, "params_%0s.hex", mask_cases);
+      $sformat(frames_file, "frames_%0s.hex", mask_cases);
+      $sformat(expected_file, "expected_%0s.txt", mask_cases);
+      $sformat(dec_params_file, "dec_params_%0s.hex", mask_cases);
+      $sformat(expected_dec_file, "expected_dec_%0s.txt", mask_cases);
+      $sformat(settings_file, "settings_%0s_%0s.txt", mask_cases, mask_name);
+      load_mask_settings();
+      find_mask_index();
+      if (case_frames < 1 || case_frames > CaseFrames) begin
+        $display("TEST FAILED gate: %0d frames per mask, at most %0d", case_frames, CaseFrames);
+        $finish;
+      end
+      first_line = mask_index * case_frames;
+      $display("gate: mask %0s of set %0s (%0d of %0d), DEAD_MASK %h, SHAPE %h", mask_name,
+               mask_cases, mask_index + 1, mask_count, dead_mask, shape);
+    end else begin
+      params_file = "params.hex";
+      frames_file = "frames.hex";
+      expected_file = "expected.txt";
+      dec_params_file = "dec_params.hex";
+      expected_dec_file = "expected_dec.txt";
+    end
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = case_frames;
+    if (!$value$plusargs("ANOMALY_MODE=%d", mode_value))
+      mode_value = mask_set ? settings_mode : DefaultAnomalyMode;
     anomaly_mode = mode_value[3:0];
     decoder_enabled = anomaly_mode[1:0] != 2'd0 || anomaly_mode[3:2] != 2'd0;
-    reset_only = $test$plusargs("RESET_ONLY");
-    if (frames < 1 || frames > CaseFrames) begin
-      $display("TEST FAILED gate: FRAMES must be 1 to %0d", CaseFrames);
+    if (frames < 1 || frames > case_frames) begin
+      $display("TEST FAILED gate: FRAMES must be 1 to %0d", case_frames);
       $finish;
     end
     if (mode_value < 0 || mode_value > 15) begin
@@ -567,9 +757,11 @@ module tb_gate;
     end
 
     // a start, repeated start or stop takes 80 cycles, a byte with its acknowledge 576;
-    // the decoder adds two writes and up to four STATUS reads
+    // the decoder adds two writes and up to four STATUS reads, a mask one write of 12 bytes
     if (reset_only) cycle_limit = 400;
-    else cycle_limit = 7400 + 4 * frames + (decoder_enabled ? 4600 + SweptPolls * 2600 : 0);
+    else
+      cycle_limit = 7400 + 4 * frames + (decoder_enabled ? 4600 + SweptPolls * 2600 : 0) +
+          (mask_set ? 7200 : 0);
     if (!reset_only) begin
       load_cases();
       load_decoder_cases();
@@ -608,6 +800,15 @@ module tb_gate;
     register_write(RegActShift, 4, {shifts[0], shifts[1], shifts[2], shifts[3]});
     $display("shifts written at cycle %0d", cycle);
     $fflush();
+
+    // SHAPE low byte first, then one row of the grid in each DEAD_MASK register
+    if (mask_set) begin
+      mask_bytes = {shape[7:0], shape[15:8]};
+      for (n = 0; n < 8; n = n + 1) mask_bytes = {mask_bytes[8*WriteBytes-9:0], dead_mask[8*n+:8]};
+      register_write(RegShape, WriteBytes, mask_bytes);
+      $display("SHAPE and DEAD_MASK written at cycle %0d", cycle);
+      $fflush();
+    end
 
     // The decoder's sweep starts with the ANOMALY_MODE write and must have read every
     // word within 2,560 cycles, well before the first STATUS read, so DEC_SWEPT is wanted
@@ -681,6 +882,9 @@ module tb_gate;
           $display("ERROR slot %0d: frame %h, NumPy %h", n, captured[n], frame_expected);
       end
     end
+    if (mask_set)
+      $display("gate: mask %0s of set %0s, DEAD_MASK %h, SHAPE %h", mask_name, mask_cases,
+               dead_mask, shape);
     $display("gate: anomaly mode %b, %0d of %0d frames with anomaly bits other than the distance bits",
              anomaly_mode, differing, frames);
     $display("gate: %0d of %0d trigger frames equal to NumPy, %0d cycles with unknown control outputs",
