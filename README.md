@@ -112,7 +112,7 @@ with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree with
 | `make top-full_load_enc0` to `enc3`, `make top-full_load_dec0` to `dec3` | every parameter word of both stores loaded and read back over I2C at 1 Mbit/s, split by address range into eight tests that run side by side |
 | `make mutant-<id>`, `make mutants` | one-line RTL faults against the tests that should catch them (`dv/mutants`) |
 | `make synth` | synthesis to SG13G2 cells mapped for delay at 64 MHz, the triplication check, design-rule repair and pre-placement timing per unit (OpenROAD); `SYNTH_TOP=<unit>` times one unit alone |
-| `make gate` | the netlist of `make synth` in Icarus from X with the project's SRAM models: control outputs known after reset (`GATE_ARGS=+RESET_ONLY`), or the four shifts and the run request over I2C at 1 Mbit/s and the 200 NumPy frames of `dv/tests/cases` compared on the trigger link (`GATE_ARGS=+FRAMES=<n>` takes fewer, `+MASK_SET=<mask>` runs one mask group of the NumPy mask set with its settings and DEAD_MASK written over I2C); `GATE_NETLIST` names another netlist |
+| `make gate` | the netlist of `make synth` in Icarus from X with the project's SRAM models: control outputs known after reset (`GATE_ARGS=+RESET_ONLY`), or the four shifts and the run request over I2C at 1 Mbit/s and the 200 NumPy frames of `dv/tests/cases` compared on the trigger link (`GATE_ARGS=+FRAMES=<n>` takes fewer, `+MASK_SET=<mask>` runs one mask group of the NumPy mask set named by `+MASK_CASES=<set>`, `mask` when not given, with its settings and DEAD_MASK written over I2C); `GATE_NETLIST` names another netlist |
 | `make gate-rtl` | the testbench of `make gate` on the RTL in Verilator, to check the testbench itself |
 | `make pnr` | place and route of single blocks with the OpenROAD flow, `PNR_BLOCK` picks them |
 
@@ -200,7 +200,7 @@ this revision. Every other figure was measured on this revision's RTL.
 | setup slack at 64 MHz, slow corner, before placement | +4.60 ns after design-rule repair, without wires or clock tree, in a capture lane's merged pedestal-to-threshold stage (quarter copy through the word select, the gain multiply and the threshold compare to the energy register's parity); the golden SRAM read paths +5.50 ns, the convolution +7.88 ns; hold -0.61 ns before the clock tree | no negative slack | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
 | control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on this revision's netlist | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
-| trigger frames of the gate-level netlist from X | 120 of 120 frames equal to NumPy in all 128 bits with eight channels masked (DEAD_MASK 0x02482800C2000000, the random mask group of the NumPy mask set, decoder enabled in ANOMALY_MODE 0x1, 59 frames with anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 21,362 cycles in 3,411 s of Icarus with 3.9 GB beside other runs; decoder revision: 200 of 200 frames of the plain set | every frame equal, 32 cycles on every frame | `make gate GATE_ARGS="+MASK_SET=random +FRAMES=120"` |
+| trigger frames of the gate-level netlist from X | 120 of 120 frames equal to NumPy in all 128 bits with eight channels masked (DEAD_MASK 0x02482800C2000000, the random mask group of the NumPy mask set, decoder enabled in ANOMALY_MODE 0x1, 59 frames with anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 21,362 cycles in 3,411 s of Icarus with 3.9 GB beside other runs; 120 of 120 frames of the group with a channel without live neighbors at stride 1 with two filters (`+MASK_SET=isolated +MASK_CASES=mask_s1f2k16`, SHAPE 0x07F1) in 3,092 s; decoder revision: 200 of 200 frames of the plain set | every frame equal, 32 cycles on every frame | `make gate GATE_ARGS="+MASK_SET=random +FRAMES=120"` |
 | layout of a capture lane at 64 MHz, merged stages and quarter select | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.68 ns slow and +4.45 ns fast, hold +0.50 and +0.15 ns, 3,420 cells; 1 driver over the fanout limit of 8; the worst path runs from a pedestal word through the merged pedestal-to-threshold stage to the energy register | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_capture_lane` |
 | layout of the capture's mask stage at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +1.53 ns slow and +5.91 ns fast, hold +0.57 and +0.22 ns, 17,387 cells; 33 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_capture_mask` |
 | layout of the latency buffer | release 1.0: routed with 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, positive setup and hold at both corners; its module changed since only in the parameter banks' width lookup, which gives the same widths; not repeated | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
