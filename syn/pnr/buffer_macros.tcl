@@ -118,6 +118,19 @@ proc bits { port low high } {
   return $names
 }
 
+# events_o is the whole bz_events_t of bz_pkg, most of whose bits this block ties to 0,
+# so its width is read from the block rather than written here
+proc port_width { port } {
+  global block
+  set width 0
+  foreach bterm [$block getBTerms] {
+    if { [string match "$port\\\[*" [$bterm getName]] } {
+      incr width
+    }
+  }
+  return $width
+}
+
 proc channel_region { edge pair } {
   global channel_y
   lassign [lindex $channel_y $pair] low high
@@ -148,8 +161,8 @@ for { set column 0 } { $column < 3 } { incr column } {
 set pair [lsearch -exact $pair_order check]
 constrain_pins [concat clk_i [bits rst_ni 0 2] [bits slot_i 0 47] [bits lb_wr_i 192 202] \
   [bits lb_meta_wr_i 0 25] [bits rd_req_i 0 8]] left $pair
-constrain_pins [concat [bits rd_rsp_o 0 23] [bits rd_rsp_o 216 234] [bits events_o 0 19]] \
-  right $pair
+set events [bits events_o 0 [expr {[port_width events_o] - 1}]]
+constrain_pins [concat [bits rd_rsp_o 0 23] [bits rd_rsp_o 216 234] $events] right $pair
 
 set unplaced {}
 foreach bterm [$block getBTerms] {
