@@ -25,11 +25,11 @@ Targets and sign-off
        revision has no slew or capacitance violation, but drivers remain over the
        platform's fanout limit of 8: 1 in the capture lane, 33 in the mask stage, 64
        in the convolution's filter unit, 129 in the dense latent, 105 in the scorer,
-       45 in the transposed-convolution filter, 183 in the activation delay and 285 in
-       the decoder's dense group. The worst hold slack at the fast corner is positive
-       everywhere but at or below the flow's 0.2 ns repair margin in most blocks, and
-       +0.15 ns in the capture lane. The dense group was laid out on the RTL before its
-       copy of LATENTS and DEC_FILTERS.
+       45 in the transposed-convolution filter, 183 in the activation delay, 37 in the
+       error stage and 285 in the decoder's dense group. The worst hold slack at the
+       fast corner is positive everywhere but at or below the flow's 0.2 ns repair
+       margin in most blocks, and +0.15 ns in the capture lane. The dense group was
+       laid out on the RTL before its copy of LATENTS and DEC_FILTERS.
    * - Gate-level test without delays and on the trigger link only
      - ``make gate`` simulates the netlist of ``make synth`` in Icarus from X without
        the cell delays (``-gno-specify``), so it shows function and a known state
@@ -51,13 +51,11 @@ Targets and sign-off
        transposed-convolution filter were laid out on the layer-shape RTL, which this
        revision does not change in those units.
    * - ``make ci`` run time
-     - ``.ci/run`` passes from a clean clone with an empty HOME in 41 minutes 46
-       seconds (2,506 s, 224 CPU minutes) on an 8-core machine with two layouts and a
-       gate-level simulation running beside it, so this is not an idle figure. The
-       layer-shape revision passed its landing check in 30 minutes 48 seconds (1,848 s)
-       on an otherwise idle machine. This revision adds six top-level tests of about
-       half a minute to four minutes each (measured under load), one unit test, an
-       accuracy pass and ten mutants. The aim is about 30 minutes.
+     - ``.ci/run`` passed the landing check of this revision's RTL from a clean clone
+       with an empty HOME in 32 minutes 19 seconds (1,939 s). What else ran on the
+       machine at the time is not recorded, so it is not known to be an idle figure.
+       Beside two layouts and a gate-level simulation on an 8-core machine it took 41
+       minutes 46 seconds (2,506 s, 224 CPU minutes). The aim is about 30 minutes.
    * - Top-level tests on more seeds
      - Every one of the 51 top-level tests of the layer-shape revision passes on each
        of seeds 2 to 6 (``make seeds``). On this revision only the CI seed (1) runs

@@ -193,7 +193,7 @@ this revision. Every other figure was measured on this revision's RTL.
 | line and branch coverage of the RTL | 97.9% of Verilator's points (833 of 851) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
 | cover points of the test plan | 290 of 290 hit, none of the 290 points named in `doc/test_plan.rst` missing from the data | every point hit | `make ci` (coverage-report) |
 | mutants killed | 57 of 58 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; the eight rows M59 to M66 over the lines of the dead-channel mask and the two replacement rows M57 and M58 all killed; M20 and M27 left the table with the merged lane stages, after M03, M21, M25, M29, M34 and M44 | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| `make ci` run time | 140 targets passed, 0 failed, in 41 minutes 46 seconds (2,506 s, 224 CPU minutes) from a clean clone with an empty HOME on a machine of 8 cores, with two layouts and a gate-level simulation running beside it; the layer-shape revision passed the landing check in 30 minutes 48 seconds (1,848 s) on an otherwise idle machine | about 30 minutes | `.ci/run` |
+| `make ci` run time | 140 targets passed, 0 failed, in 32 minutes 19 seconds (1,939 s) from a clean clone with an empty HOME, the landing check of this revision's RTL, with nothing recorded of what else ran on the machine; in 41 minutes 46 seconds (2,506 s, 224 CPU minutes) on a machine of 8 cores with two layouts and a gate-level simulation running beside it | about 30 minutes | `.ci/run` |
 | top-level tests on more seeds | layer-shape revision: every one of the 51 top-level tests passes on each of seeds 2 to 6; this revision: `top-mask_latency`, `top-mask_refused`, `top-mask_copy_upset` and `top-mask_parity_upset` pass on seeds 2 and 3, and the other tests were not run on more seeds | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
 | triplicated bits kept as three flops | all 4,478 bits of 511 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the capture's mask and quarter copies included | every bit | `make synth` |
 | synthesized size | 1,113,370 cells of which 21 are SRAM macros, 16.40 mm2 of standard cells; encoder dense layer 336,979, decoder dense layer 301,972, convolution 147,830, transposed convolution 135,340, capture with the mask stage 53,044, readout 30,697, weight stores 25,047 (encoder) and 24,241 (decoder), scorer 15,904, activation delay 12,633, error stage 10,133, framer 3,584; 25 minutes and 5.1 GB | | `make synth` |
@@ -208,7 +208,7 @@ this revision. Every other figure was measured on this revision's RTL.
 | layout of the convolution's filter unit 1 at 64 MHz, with the stride selects, placed at 30 % utilization | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.72 ns slow and +4.01 ns fast, hold +0.48 and +0.20 ns, 25,799 cells, in 96 minutes; 64 drivers over the fanout limit of 8 (on the layer-shape RTL, which this revision does not change in the convolution) | as above | `make pnr PNR_BLOCK=bz_conv_filter` |
 | layout of a dense latent at 64 MHz, with the shape logic | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +0.49 ns slow and +3.01 ns fast, hold +0.48 and +0.20 ns, 28,305 cells, in 78 minutes; 129 drivers over the fanout limit of 8 (on the layer-shape RTL, unchanged since) | as above | `make pnr PNR_BLOCK=bz_dense_latent` |
 | layout of the decoder's activation delay at 64 MHz, entries written in turn, hold repaired to 0.2 ns | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.32 ns slow and +6.40 ns fast, hold +0.47 and +0.19 ns, 17,566 cells; 183 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_act_delay` |
-| layout of the decoder's error stage at 64 MHz | decoder revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.34 ns slow and +6.04 ns fast, hold +0.43 and +0.20 ns, 14,480 cells; 39 drivers over the fanout limit of 8 (second attempt, after the parity event of the activation words was raised from a register) | as above | `make pnr PNR_BLOCK=bz_dec_error` |
+| layout of the decoder's error stage at 64 MHz | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.31 ns slow and +6.01 ns fast, hold +0.46 and +0.19 ns, 14,490 cells, in 130 minutes; 37 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_error` |
 | layout of a transposed-convolution filter of the decoder at 64 MHz, with its shape copy | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.20 ns slow and +5.53 ns fast, hold +0.51 and +0.21 ns, 18,512 cells, in 117 minutes; 45 drivers over the fanout limit of 8 (on the layer-shape RTL, unchanged since) | as above | `make pnr PNR_BLOCK=bz_dec_tconv_filter` |
 | layout of a dense group of the decoder at 64 MHz, placed at 30 % utilization | not repeated on this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.61 ns slow and +6.45 ns fast, hold +0.48 and +0.20 ns, 50,399 cells, in 233 minutes on 8 cores shared with other runs; 285 drivers over the fanout limit of 8 (second attempt; the first, at 45 %, did not finish detailed routing); laid out on the RTL before the group's copy of LATENTS and DEC_FILTERS | as above | `make pnr PNR_BLOCK=bz_dec_dense_group` |
 
