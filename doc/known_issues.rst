@@ -23,13 +23,14 @@ Targets and sign-off
    * - Drivers over the fanout limit and thin hold margin in the layouts
      - Every block of ``make pnr`` that was routed on this revision or the layer-shape
        revision has no slew or capacitance violation, but drivers remain over the
-       platform's fanout limit of 8: 1 in the capture lane, 33 in the mask stage, 64
-       in the convolution's filter unit, 129 in the dense latent, 105 in the scorer,
-       45 in the transposed-convolution filter, 183 in the activation delay, 37 in the
-       error stage and 285 in the decoder's dense group. The worst hold slack at the
-       fast corner is positive everywhere but at or below the flow's 0.2 ns repair
-       margin in most blocks, and +0.15 ns in the capture lane. The dense group was
-       laid out on the RTL before its copy of LATENTS and DEC_FILTERS.
+       platform's fanout limit of 8: 1 in the latency buffer, 1 in the capture lane, 33
+       in the mask stage, 64 in the convolution's filter unit, 129 in the dense latent,
+       105 in the scorer, 45 in the transposed-convolution filter, 183 in the
+       activation delay, 37 in the error stage and 285 in the decoder's dense group.
+       The worst hold slack at the fast corner is positive everywhere but at or below
+       the flow's 0.2 ns repair margin in most blocks, +0.17 ns in the latency buffer
+       and +0.15 ns in the capture lane. The dense group was laid out on the RTL before
+       its copy of LATENTS and DEC_FILTERS.
    * - Gate-level test without delays and on the trigger link only
      - ``make gate`` simulates the netlist of ``make synth`` in Icarus from X without
        the cell delays (``-gno-specify``), so it shows function and a known state

@@ -148,7 +148,7 @@ also 20 %, and a port with logic on both sides half the period.
 
 | Block | Layout | Cells after synthesis |
 |---|---|---|
-| `bz_latency_buffer` | whole unit, 17 SRAM macros in four pairs of rows facing one pin channel each, 1.77 x 1.63 mm die | 1,137 and 17 macros |
+| `bz_latency_buffer` | whole unit, 17 SRAM macros in four pairs of rows facing one pin channel each, 1.77 x 1.63 mm die | 1,141 and 17 macros |
 | `bz_capture_lane` | one of the 16 capture lanes, with its quarter select of the pedestal, gain and threshold words | 3,237 |
 | `bz_capture_mask` | the dead-channel mask stage of capture, whole | 18,183 |
 | `bz_scorer` | whole unit | 20,111 |
@@ -203,7 +203,7 @@ this revision. Every other figure was measured on this revision's RTL.
 | trigger frames of the gate-level netlist from X | 120 of 120 frames equal to NumPy in all 128 bits with eight channels masked (DEAD_MASK 0x02482800C2000000, the random mask group of the NumPy mask set, decoder enabled in ANOMALY_MODE 0x1, 59 frames with anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 21,362 cycles in 3,411 s of Icarus with 3.9 GB beside other runs; 120 of 120 frames of the group with a channel without live neighbors at stride 1 with two filters (`+MASK_SET=isolated +MASK_CASES=mask_s1f2k16`, SHAPE 0x07F1) in 3,092 s; decoder revision: 200 of 200 frames of the plain set | every frame equal, 32 cycles on every frame | `make gate GATE_ARGS="+MASK_SET=random +FRAMES=120"` |
 | layout of a capture lane at 64 MHz, merged stages and quarter select | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.68 ns slow and +4.45 ns fast, hold +0.50 and +0.15 ns, 3,420 cells; 1 driver over the fanout limit of 8; the worst path runs from a pedestal word through the merged pedestal-to-threshold stage to the energy register | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_capture_lane` |
 | layout of the capture's mask stage at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +1.53 ns slow and +5.91 ns fast, hold +0.57 and +0.22 ns, 17,387 cells; 33 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_capture_mask` |
-| layout of the latency buffer | release 1.0: routed with 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, positive setup and hold at both corners; its module changed since only in the parameter banks' width lookup, which gives the same widths; not repeated | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
+| layout of the latency buffer at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.53 ns slow and +6.50 ns fast, hold +0.57 and +0.17 ns, 7,462 cells and 17 SRAM macros, in 23 minutes; 1 driver over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
 | layout of the scorer at 64 MHz, with the shape copy | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.10 ns slow and +3.91 ns fast, hold +0.47 and +0.19 ns, 21,469 cells; 105 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_scorer` |
 | layout of the convolution's filter unit 1 at 64 MHz, with the stride selects, placed at 30 % utilization | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.72 ns slow and +4.01 ns fast, hold +0.48 and +0.20 ns, 25,799 cells, in 96 minutes; 64 drivers over the fanout limit of 8 (on the layer-shape RTL, which this revision does not change in the convolution) | as above | `make pnr PNR_BLOCK=bz_conv_filter` |
 | layout of a dense latent at 64 MHz, with the shape logic | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +0.49 ns slow and +3.01 ns fast, hold +0.48 and +0.20 ns, 28,305 cells, in 78 minutes; 129 drivers over the fanout limit of 8 (on the layer-shape RTL, unchanged since) | as above | `make pnr PNR_BLOCK=bz_dense_latent` |
