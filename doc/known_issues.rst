@@ -41,16 +41,13 @@ Targets and sign-off
        test ran one mask group (eight random channels in the reset shape, 120
        frames), not the plain set of 200 frames.
    * - Layouts not repeated on this revision
-     - The latency buffer (last laid out on release 1.0), the decoder's error stage and
-       the decoder's dense group (both on the decoder revision) were not laid out on
-       this revision or the layer-shape revision. None of them changed since, except
-       the dense group's copy of LATENTS and DEC_FILTERS and the latent mask of its
-       weight checks, which came with the layer shapes. A layout of the error stage on
-       this revision was started and had not finished routing (4,854 violations after
-       its third pass of detailed routing) when the revision was closed. The scorer, the
+     - The decoder's dense group was last laid out on the decoder revision, on the RTL
+       before its copy of LATENTS and DEC_FILTERS and the latent mask of its weight
+       checks, which came with the layer shapes. The error stage, the scorer, the
        activation delay, the convolution's filter unit, the dense latent and the
        transposed-convolution filter were laid out on the layer-shape RTL, which this
-       revision does not change in those units.
+       revision does not change in those units. The latency buffer, the capture lane
+       and the mask stage were laid out on this revision.
    * - ``make ci`` run time
      - ``.ci/run`` passed the landing check of this revision's RTL from a clean clone
        with an empty HOME in 32 minutes 19 seconds (1,939 s). What else ran on the
