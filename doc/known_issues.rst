@@ -54,12 +54,6 @@ Targets and sign-off
        machine at the time is not recorded, so it is not known to be an idle figure.
        Beside two layouts and a gate-level simulation on an 8-core machine it took 41
        minutes 46 seconds (2,506 s, 224 CPU minutes). The aim is about 30 minutes.
-   * - Top-level tests on more seeds
-     - Every one of the 51 top-level tests of the layer-shape revision passes on each
-       of seeds 2 to 6 (``make seeds``). On this revision only the CI seed (1) runs
-       every top-level test, and the four mask tests of the control path
-       (``top-mask_latency``, ``top-mask_refused``, ``top-mask_copy_upset`` and
-       ``top-mask_parity_upset``) also passed on seeds 2 and 3.
 
 Design weaknesses
 -----------------
