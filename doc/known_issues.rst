@@ -49,11 +49,12 @@ Targets and sign-off
        revision does not change in those units. The latency buffer, the capture lane
        and the mask stage were laid out on this revision.
    * - ``make ci`` run time
-     - ``.ci/run`` passed the landing check of this revision's RTL from a clean clone
-       with an empty HOME in 32 minutes 19 seconds (1,939 s). What else ran on the
-       machine at the time is not recorded, so it is not known to be an idle figure.
-       Beside two layouts and a gate-level simulation on an 8-core machine it took 41
-       minutes 46 seconds (2,506 s, 224 CPU minutes). The aim is about 30 minutes.
+     - ``.ci/run`` passes from a clean clone with an empty HOME in 35 minutes 3
+       seconds (2,103 s, 230 CPU minutes in the targets) on an 8-core machine with one
+       layout of four cores running beside it. The landing check of this revision's
+       RTL passed in 32 minutes 19 seconds (1,939 s); what else ran on the machine at
+       the time is not recorded, so neither is known to be an idle figure. The aim is
+       about 30 minutes.
 
 Design weaknesses
 -----------------

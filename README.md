@@ -193,7 +193,7 @@ this revision. Every other figure was measured on this revision's RTL.
 | line and branch coverage of the RTL | 97.9% of Verilator's points (833 of 851) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
 | cover points of the test plan | 290 of 290 hit, none of the 290 points named in `doc/test_plan.rst` missing from the data | every point hit | `make ci` (coverage-report) |
 | mutants killed | 57 of 58 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; the eight rows M59 to M66 over the lines of the dead-channel mask and the two replacement rows M57 and M58 all killed; M20 and M27 left the table with the merged lane stages, after M03, M21, M25, M29, M34 and M44 | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| `make ci` run time | 140 targets passed, 0 failed, in 32 minutes 19 seconds (1,939 s) from a clean clone with an empty HOME, the landing check of this revision's RTL, with nothing recorded of what else ran on the machine; in 41 minutes 46 seconds (2,506 s, 224 CPU minutes) on a machine of 8 cores with two layouts and a gate-level simulation running beside it | about 30 minutes | `.ci/run` |
+| `make ci` run time | 140 targets passed, 0 failed, in 35 minutes 3 seconds (2,103 s, 230 CPU minutes in the targets) from a clean clone with an empty HOME on a machine of 8 cores, with one layout of four cores running beside it; the landing check of this revision's RTL passed in 32 minutes 19 seconds (1,939 s), with nothing recorded of what else ran on the machine | about 30 minutes | `.ci/run` |
 | top-level tests on more seeds | every one of the 57 top-level tests passes on each of seeds 2 to 6 (285 runs, 301 CPU minutes) | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
 | triplicated bits kept as three flops | all 4,478 bits of 511 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the capture's mask and quarter copies included | every bit | `make synth` |
 | synthesized size | 1,113,370 cells of which 21 are SRAM macros, 16.40 mm2 of standard cells; encoder dense layer 336,979, decoder dense layer 301,972, convolution 147,830, transposed convolution 135,340, capture with the mask stage 53,044, readout 30,697, weight stores 25,047 (encoder) and 24,241 (decoder), scorer 15,904, activation delay 12,633, error stage 10,133, framer 3,584; 25 minutes and 5.1 GB | | `make synth` |
