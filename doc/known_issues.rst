@@ -26,11 +26,13 @@ Targets and sign-off
        platform's fanout limit of 8: 1 in the latency buffer, 1 in the capture lane, 33
        in the mask stage, 64 in the convolution's filter unit, 129 in the dense latent,
        105 in the scorer, 45 in the transposed-convolution filter, 183 in the
-       activation delay, 37 in the error stage and 285 in the decoder's dense group.
+       activation delay, 37 in the error stage and 287 in the decoder's dense group.
        The worst hold slack at the fast corner is positive everywhere but at or below
        the flow's 0.2 ns repair margin in most blocks, +0.17 ns in the latency buffer
-       and +0.15 ns in the capture lane. The dense group was laid out on the RTL before
-       its copy of LATENTS and DEC_FILTERS.
+       and +0.15 ns in the capture lane. The error stage, the scorer, the activation
+       delay, the convolution's filter unit, the dense latent and the
+       transposed-convolution filter were laid out on the layer-shape RTL, which this
+       revision does not change in those units; the other blocks on this revision.
    * - Gate-level test without delays and on the trigger link only
      - ``make gate`` simulates the netlist of ``make synth`` in Icarus from X without
        the cell delays (``-gno-specify``), so it shows function and a known state
@@ -40,14 +42,6 @@ Targets and sign-off
        upsets are not exercised at gate level. On this revision's netlist the frame
        test ran one mask group (eight random channels in the reset shape, 120
        frames), not the plain set of 200 frames.
-   * - Layouts not repeated on this revision
-     - The decoder's dense group was last laid out on the decoder revision, on the RTL
-       before its copy of LATENTS and DEC_FILTERS and the latent mask of its weight
-       checks, which came with the layer shapes. The error stage, the scorer, the
-       activation delay, the convolution's filter unit, the dense latent and the
-       transposed-convolution filter were laid out on the layer-shape RTL, which this
-       revision does not change in those units. The latency buffer, the capture lane
-       and the mask stage were laid out on this revision.
    * - ``make ci`` run time
      - ``.ci/run`` passes from a clean clone with an empty HOME in 35 minutes 3
        seconds (2,103 s, 230 CPU minutes in the targets) on an 8-core machine with one

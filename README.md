@@ -154,9 +154,9 @@ also 20 %, and a port with logic on both sides half the period.
 | `bz_scorer` | whole unit | 20,111 |
 | `bz_conv_filter` | filter unit 1 of eight, with both selects of the stride | 32,033 |
 | `bz_dense_latent` | one of the 16 latents | 33,439 |
-| `bz_dec_dense_group` | one of the eight filter groups of the decoder's dense layer | 38,196 |
+| `bz_dec_dense_group` | one of the eight filter groups of the decoder's dense layer | 88,439 |
 | `bz_dec_tconv_filter` | one of the eight filters of the transposed convolution, without the sum across filters | 18,433 |
-| `bz_dec_error` | whole unit | 10,138 |
+| `bz_dec_error` | whole unit | 14,836 |
 | `bz_dec_act_delay` | whole unit | 15,130 |
 
 ## Release
@@ -165,9 +165,10 @@ Release 1.0 is the design without the decoder. The revision before this one adde
 decoder, its weight store and the reconstruction score, and the next one the
 programmable layer shapes, with the decoder's activation delay rebuilt as entries
 written in turn. This revision adds dead-channel masking and merges two stages of
-each capture lane. Figures marked "release 1.0", "decoder revision" or "layer-shape
-revision" in the table below were measured on that RTL and have not been repeated on
-this revision. Every other figure was measured on this revision's RTL.
+each capture lane. Layout figures marked "layer-shape revision" or "on the layer-shape
+RTL" in the table below were measured on that RTL, which this revision does not change
+in those units, and have not been repeated on this revision. Every other figure was
+measured on this revision's RTL.
 
 ## Measured results
 
@@ -210,7 +211,7 @@ this revision. Every other figure was measured on this revision's RTL.
 | layout of the decoder's activation delay at 64 MHz, entries written in turn, hold repaired to 0.2 ns | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.32 ns slow and +6.40 ns fast, hold +0.47 and +0.19 ns, 17,566 cells; 183 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_act_delay` |
 | layout of the decoder's error stage at 64 MHz | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.31 ns slow and +6.01 ns fast, hold +0.46 and +0.19 ns, 14,490 cells, in 130 minutes; 37 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_error` |
 | layout of a transposed-convolution filter of the decoder at 64 MHz, with its shape copy | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.20 ns slow and +5.53 ns fast, hold +0.51 and +0.21 ns, 18,512 cells, in 117 minutes; 45 drivers over the fanout limit of 8 (on the layer-shape RTL, unchanged since) | as above | `make pnr PNR_BLOCK=bz_dec_tconv_filter` |
-| layout of a dense group of the decoder at 64 MHz, placed at 30 % utilization | not repeated on this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.61 ns slow and +6.45 ns fast, hold +0.48 and +0.20 ns, 50,399 cells, in 233 minutes on 8 cores shared with other runs; 285 drivers over the fanout limit of 8 (second attempt; the first, at 45 %, did not finish detailed routing); laid out on the RTL before the group's copy of LATENTS and DEC_FILTERS | as above | `make pnr PNR_BLOCK=bz_dec_dense_group` |
+| layout of a dense group of the decoder at 64 MHz, with its copy of LATENTS and DEC_FILTERS, placed at 30 % utilization | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.90 ns slow and +6.18 ns fast, hold +0.49 and +0.20 ns, 50,021 cells, in 122 minutes on four cores; 287 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_dense_group` |
 
 The proofs of `make formal` are complete (k-induction or PDR), not bounded: one
 upset copy never changes a voted output, the accept path neither loses nor
