@@ -107,7 +107,8 @@ puts "placed $placed macros"
 # The bit ranges follow the packed layouts of lb_wr_t and rd_rsp_t in bz_pkg: data column
 # c is lb_wr_i[64c +: 64] and rd_rsp_o[24 + 64c +: 64]. They are checked against the
 # block's ports below: every bit named here must be a port bit, and every port bit must
-# be in exactly one region, so a changed port width stops the flow.
+# be in exactly one region, so a changed port width stops the flow. The one exception is
+# events_o, whose width is read from the block (see port_width).
 set region_of [dict create]
 
 proc bits { port low high } {
