@@ -157,6 +157,9 @@ module tb_gate;
   reg [63:0] dead_mask;
   reg [15:0] shape;
   integer settings_mode;
+  integer settings_found;
+  integer settings_enc_shifts;
+  integer settings_dec_shifts;
 
   function automatic integer open_case(input [8*64-1:0] name);
     reg [8*192-1:0] path;
@@ -178,8 +181,9 @@ module tb_gate;
     integer latent[0:19];
     reg [127:0] frame;
     reg [8*1024-1:0] line;
-    reg [8*32-1:0] name;
-    integer value;
+    integer found;
+    integer other_shifts;
+    integer frames_value;
     begin
       file = open_case(params_file);
       count = 0;
@@ -243,28 +247,13 @@ module tb_gate;
         $finish;
       end
 
-      // a mask set's shifts are in the settings file of the mask
-      if (mask_set) count = 4;
-      else begin
-        file  = open_case("settings.txt");
-        count = 0;
-        while (!$feof(file)) begin
-          line = 0;
-          if ($fgets(line, file) && $sscanf(line, "%s %d", name, value) == 2) begin
-            case (name)
-              "act_shift": shifts[0] = value;
-              "conv_shift": shifts[1] = value;
-              "dense_shift": shifts[2] = value;
-              "esum_shift": shifts[3] = value;
-              default: count = count - 1;
-            endcase
-            count = count + 1;
-          end
-        end
-        $fclose(file);
-      end
+      // a mask set's shifts are in the mask's settings file, counted when the initial
+      // block read it
+      if (mask_set) count = settings_enc_shifts;
+      else read_settings("settings.txt", found, count, other_shifts, frames_value);
       if (count != 4) begin
-        $display("TEST FAILED gate: %0d shifts in settings.txt", count);
+        $display("TEST FAILED gate: %0d shifts in %0s", count,
+                 mask_set ? settings_file : "settings.txt");
         $finish;
       end
 
@@ -288,7 +277,9 @@ module tb_gate;
     integer ignored;
     reg [1:0] bits[0:DecModes+1];
     reg [8*1024-1:0] line;
-    reg [8*32-1:0] name;
+    integer found;
+    integer other_shifts;
+    integer frames_value;
     begin
       file = open_case(dec_params_file);
       count = 0;
@@ -343,89 +334,105 @@ module tb_gate;
       end
       $fclose(file);
 
-      if (mask_set) count = 2;
-      else begin
-        file  = open_case("settings_dec.txt");
-        count = 0;
-        while (!$feof(file)) begin
-          line = 0;
-          if ($fgets(line, file) && $sscanf(line, "%s %d", name, value) == 2) begin
-            case (name)
-              "dec_dense_shift": dec_shifts[0] = value;
-              "dec_conv_shift": dec_shifts[1] = value;
-              default: count = count - 1;
-            endcase
-            count = count + 1;
-          end
-        end
-        $fclose(file);
-      end
+      if (mask_set) count = settings_dec_shifts;
+      else read_settings("settings_dec.txt", found, other_shifts, count, frames_value);
       if (count != 2) begin
-        $display("TEST FAILED gate: %0d shifts in settings_dec.txt", count);
+        $display("TEST FAILED gate: %0d decoder shifts in %0s", count,
+                 mask_set ? settings_file : "settings_dec.txt");
         $finish;
       end
     end
   endtask
 
-  // every setting of one mask, DEAD_MASK as 16 hex digits with channel 63 first
-  task automatic load_mask_settings;
+  // One settings file of scripts/gen_cases.py, a "name value" line per setting and
+  // DEAD_MASK as 16 hex digits with channel 63 first. Each setting goes to its register
+  // image, a shape field into its bits of SHAPE after its range check; an unknown or
+  // unreadable setting fails the test. found counts every setting, enc_shifts and
+  // dec_shifts_found the shifts of each kind, and frames_value is the frames line's value.
+  task automatic read_settings(input [8*64-1:0] file_name, output integer found,
+                               output integer enc_shifts, output integer dec_shifts_found,
+                               output integer frames_value);
     integer file;
-    integer found;
     integer value;
-    integer stride;
-    integer filters;
-    integer latents;
-    integer dec_filters;
+    reg in_range;
     reg [8*1024-1:0] line;
     reg [8*32-1:0] name;
     begin
-      file = open_case(settings_file);
+      file = open_case(file_name);
       found = 0;
+      enc_shifts = 0;
+      dec_shifts_found = 0;
+      frames_value = -1;
       while (!$feof(file)) begin
         line = 0;
         if ($fgets(line, file) && $sscanf(line, "%s", name) == 1 && name != "#") begin
           if (name == "dead_mask") begin
             if ($sscanf(line, "%s %h", name, dead_mask) != 2) begin
-              $display("TEST FAILED gate: dead_mask of %0s unreadable", settings_file);
+              $display("TEST FAILED gate: dead_mask of %0s unreadable", file_name);
               $finish;
             end
           end else if ($sscanf(line, "%s %d", name, value) != 2) begin
-            $display("TEST FAILED gate: setting %0s of %0s unreadable", name, settings_file);
+            $display("TEST FAILED gate: setting %0s of %0s unreadable", name, file_name);
             $finish;
           end else begin
+            in_range = 1'b1;
             case (name)
-              "act_shift": shifts[0] = value;
-              "conv_shift": shifts[1] = value;
-              "dense_shift": shifts[2] = value;
-              "esum_shift": shifts[3] = value;
-              "dec_dense_shift": dec_shifts[0] = value;
-              "dec_conv_shift": dec_shifts[1] = value;
-              "conv_stride": stride = value;
-              "conv_filters": filters = value;
-              "latents": latents = value;
-              "dec_filters": dec_filters = value;
+              "act_shift": begin
+                shifts[0] = value;
+                enc_shifts = enc_shifts + 1;
+              end
+              "conv_shift": begin
+                shifts[1] = value;
+                enc_shifts = enc_shifts + 1;
+              end
+              "dense_shift": begin
+                shifts[2] = value;
+                enc_shifts = enc_shifts + 1;
+              end
+              "esum_shift": begin
+                shifts[3] = value;
+                enc_shifts = enc_shifts + 1;
+              end
+              "dec_dense_shift": begin
+                dec_shifts[0] = value;
+                dec_shifts_found = dec_shifts_found + 1;
+              end
+              "dec_conv_shift": begin
+                dec_shifts[1] = value;
+                dec_shifts_found = dec_shifts_found + 1;
+              end
+              "conv_stride": begin
+                in_range = value == 1 || value == 2;
+                shape[3] = value == 2;
+              end
+              "conv_filters": begin
+                in_range = value >= 1 && value <= 8;
+                shape[2:0] = 3'(value - 1);
+              end
+              "latents": begin
+                in_range = value >= 1 && value <= 16;
+                shape[7:4] = 4'(value - 1);
+              end
+              "dec_filters": begin
+                in_range = value >= 1 && value <= 8;
+                shape[11:8] = 4'(value - 1);
+              end
               "anomaly_mode": settings_mode = value;
-              "frames": case_frames = value;
+              "frames": frames_value = value;
               default: begin
-                $display("TEST FAILED gate: unknown setting %0s in %0s", name, settings_file);
+                $display("TEST FAILED gate: unknown setting %0s in %0s", name, file_name);
                 $finish;
               end
             endcase
+            if (!in_range) begin
+              $display("TEST FAILED gate: %0s of %0s out of range", name, file_name);
+              $finish;
+            end
           end
           found = found + 1;
         end
       end
       $fclose(file);
-      if (found != 13) begin
-        $display("TEST FAILED gate: %0d settings in %0s, 13 wanted", found, settings_file);
-        $finish;
-      end
-      if (stride < 1 || stride > 2 || filters < 1 || filters > 8 || latents < 1 || latents > 16 ||
-          dec_filters < 1 || dec_filters > 8) begin
-        $display("TEST FAILED gate: shape of %0s out of range", settings_file);
-        $finish;
-      end
-      shape = (dec_filters - 1) << 8 | (latents - 1) << 4 | (stride == 2) << 3 | (filters - 1);
     end
   endtask
 
@@ -726,7 +733,13 @@ module tb_gate;
       $sformat(dec_params_file, "dec_params_%0s.hex", mask_cases);
       $sformat(expected_dec_file, "expected_dec_%0s.txt", mask_cases);
       $sformat(settings_file, "settings_%0s_%0s.txt", mask_cases, mask_name);
-      load_mask_settings();
+      read_settings(settings_file, settings_found, settings_enc_shifts, settings_dec_shifts,
+                    case_frames);
+      if (settings_found != 13) begin
+        $display("TEST FAILED gate: %0d settings in %0s, 13 wanted", settings_found,
+                 settings_file);
+        $finish;
+      end
       find_mask_index();
       if (case_frames < 1 || case_frames > CaseFrames) begin
         $display("TEST FAILED gate: %0d frames per mask, at most %0d", case_frames, CaseFrames);
