@@ -371,6 +371,15 @@ parity-hit event, and a slice not in use masks all of them and its bias as well.
 product, sum, accumulator and output registers keep their parity check in every slice
 and every shape.
 
+The copy ``u_shape`` also holds LATENT_BITS. The bounds of the W-bit range (the mask
+of the bits from W-1 up, the largest and the smallest value, each sign-extended to six
+bits) are decoded from the copy, so they settle in parallel with the accumulator's
+shift and add no logic in series with it. The saturation compares the shifted sum's
+bits from W-1 up with its sign, as the first release compared bits 5 and up, and the
+rounding carry is clamped at the W-bit maximum. The output register stays six bits
+wide and holds the latent sign-extended, so the scorer, the decoder and the framer
+read it unchanged.
+
 Scorer
 ------
 
@@ -659,12 +668,24 @@ Register                Contents
 ``u_pending``           link resets in flight, one tap per cycle
 ``u_upcoming``          training step of the next request: mode, frames left,
                         PRBS state
+``u_format``            LATENT_BITS and LINK_HALF, loaded in every cycle
 ``u_train``             training state after the last request, training flag
 ``g_frame[w].u_word``   frame word w, loaded with each request
 ``u_link``              word sequencer: loaded, word index, valid and first
 ``u_out``               output register, reset to zero
 ``u_events``            training-frame and suspect-frame events
 ======================  ========================================================
+
+The framer keeps its own ``bz_tmr_reg`` ``u_format`` of LATENT_BITS and LINK_HALF,
+loaded from ``cfg_i.shape`` in every cycle. In cycle 30 the copy selects the packing
+of the latent field and the frame width, and both formats go through one CRC-8 tree.
+A half frame's 56 body bits enter it with 64 zero bits in front, which leave the CRC
+at its initial value 0. The word registers are loaded once per slot, with the
+request, so the format of a frame cannot change between its words. On the half link
+word w holds frame bits 63-16w down to 48-16w in its low 16 bits and 0 in its upper
+16 bits, and the word sequencer is the same for both formats. The PRBS-7 generator
+gives 96 bits per step and the state after the first 32 of them as well, and the
+training step takes the state that matches the format of the request.
 
 The frame words and the output register follow the CRC-8, where a parity check could
 only count an upset and the frame would still leave with the flipped bit. With

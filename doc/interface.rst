@@ -265,14 +265,19 @@ z = DB[k] + sum over n of DW[k][n] * h[n],
 
 with signed 8-bit weights and a signed 16-bit bias in units of one product, which
 fits in 25 bits signed. The latent is round_shift(z, DENSE_SHIFT) saturated to the
-signed 6-bit range -32 to 31.
+signed W-bit range -2^(W-1) to 2^(W-1) - 1, where W is the latent width of
+`Latent width and link`_. At the reset value W is 6 and the range is -32 to 31.
+Every unit that reads a latent (the scorer, the decoder and the trigger frame)
+takes it as a signed 6-bit value, the W-bit value sign-extended.
 
 Scorer
 ~~~~~~
 
 score = sum over k of IV[k] * (latent[k] - MEAN[k])^2,
 
-with signed 6-bit means and unsigned 8-bit inverse variances. The score is at most
+with signed 6-bit means and unsigned 8-bit inverse variances. The means stay 6-bit
+words at every latent width, and a host programs them inside the W-bit range of the
+latents. The score is at most
 16 x 255 x 63^2 = 16,193,520 and is exact in 24 bits. The distance bit t (t = 0, 1)
 is set when score > THR[t], with THR[t] a 24-bit unsigned threshold.
 
@@ -280,7 +285,7 @@ Decoder
 ~~~~~~~
 
 The decoder rebuilds the 8x8 activation grid from the slot's 16 latents z, the
-signed 6-bit values that the trigger frame carries. Its dense layer gives the
+signed values of `Dense layer`_, sign-extended to 6 bits. Its dense layer gives the
 128 values h'[n], n = 16f + 4i + j (filter f, row i, column j as in the
 convolution's output):
 
@@ -340,16 +345,24 @@ reset value is the network described above: stride 2, eight convolution filters,
 16 latents and eight decoder filters. Every shape keeps the latency, one frame per
 slot and the flagging rules.
 
-============  ====  ===========================================================
-Field         Bits  Meaning
-============  ====  ===========================================================
-CONV_FILTERS  2:0   encoder convolution filters in use minus one (F = field +
-                    1), 1 to 8 at stride 2 and 1 or 2 at stride 1
-CONV_STRIDE   3     convolution stride minus one, 1 for stride 2 and 0 for
-                    stride 1
-LATENTS       7:4   latents in use minus one (K = field + 1)
-DEC_FILTERS   10:8  decoder filters in use minus one (D = field + 1)
-============  ====  ===========================================================
+============  =====  ===========================================================
+Field         Bits   Meaning
+============  =====  ===========================================================
+CONV_FILTERS  2:0    encoder convolution filters in use minus one (F = field +
+                     1), 1 to 8 at stride 2 and 1 or 2 at stride 1
+CONV_STRIDE   3      convolution stride minus one, 1 for stride 2 and 0 for
+                     stride 1
+LATENTS       7:4    latents in use minus one (K = field + 1)
+DEC_FILTERS   10:8   decoder filters in use minus one (D = field + 1)
+LATENT_BITS   13:11  latent width W stored as 6 - W: 0 to 4 for 6 to 2 bits,
+                     5 to 7 refused
+LINK_HALF     14     trigger link width: 0 for four 32-bit words per frame, 1
+                     for four 16-bit words
+============  =====  ===========================================================
+
+Bit 15 reads as 0 and is ignored on write. LATENT_BITS and LINK_HALF are 0 at
+reset, so every SHAPE value with bits 15:11 at 0 has the meaning it had before
+these fields existed.
 
 A shape with stride 1 and more than two filters (CONV_STRIDE 0 and CONV_FILTERS 2
 to 7) is refused as described in `Register map`_.
@@ -397,6 +410,45 @@ The decoder takes the same latent vector, so latents from K on enter it as 0. It
 dense layer computes h'[n] for n div 16 < D as in `Decoder`_, and h'[n] is 0 for
 n div 16 >= D. The transposed convolution sums over filters f < D only, with the
 same bias TB.
+
+Latent width and link
+~~~~~~~~~~~~~~~~~~~~~
+
+A module on a trigger link of half the bandwidth (a serializer of 16 bits per
+cycle) is served by narrower latents. LATENT_BITS sets the width W of every latent,
+and LINK_HALF selects the half link, on which each frame is 64 bits, sent as four
+16-bit words (`Half link`_). The latent field of the frame holds 96 bits on the
+full link and 32 bits on the half link, and the latents in use must fit it,
+K x W <= 96 or K x W <= 32. A SHAPE write that breaks this, or whose LATENT_BITS is
+5 to 7, is refused as a whole as described in `Register map`_.
+
+=====  =======================  =======================
+W      Most latents, full link  Most latents, half link
+=====  =======================  =======================
+6      16                       5
+5      16                       6
+4      16                       8
+3      16                       10
+2      16                       16
+=====  =======================  =======================
+
+The dense layer saturates each latent to the signed W-bit range. A host chooses
+DENSE_SHIFT so that the latents use that range. The trigger frame carries latent k
+(k < K) in W bits from bit W x k of the latent field upwards, as the low W bits of
+its value, and the remaining bits of the field are 0. At W = 6 and K = 16 on the
+full link this is the layout of `Frames`_ without change.
+
+The framer samples LATENT_BITS and LINK_HALF once per slot, in the cycle of its
+request (cycle 30 of the slot), from its own copy of SHAPE, which follows the
+register one cycle later. A frame therefore takes the format that SHAPE held in
+cycle 29 of its slot, and keeps it for its four words. The dense layer reads
+LATENT_BITS from its own copy in the same way when it saturates the latents. A frame in flight while SHAPE changes may be saturated at one width and
+packed at the other. Because only the low W bits of each latent are packed, a
+latent never reaches its neighbour's field, and such a frame is marked suspect
+anyway, since SHAPE changes only in the configuration state.
+
+A change of LINK_HALF changes what the receiver must decode, so a host follows
+every write that changes it with a link reset (`Set-up of a half-link module`_).
 
 Parameters
 ----------
@@ -560,7 +612,8 @@ Frames
 
 Each slot after lock gives one 128-bit frame, sent as four 32-bit words with bits
 127:96 first. A data frame is sent for a slot with a frame, and an idle control
-frame for a slot without one.
+frame for a slot without one. This section describes the full link (LINK_HALF 0),
+and `Half link`_ the 64-bit frame of the half link.
 
 =======  ================================  =======================================
 Bits     Data frame                        Control frame
@@ -568,14 +621,17 @@ Bits     Data frame                        Control frame
 127:126  2'b10                             2'b01
 125:118  crossing tag                      crossing tag
 117:116  anomaly bits, bit 116 is bit 0    frame type: 0 idle, 1 alignment, 2 PRBS
-115:20   latent k at bits 20+6k+5:20+6k    payload
+115:20   latent field                      payload
 19:10    energy sum                        0
 9        suspect                           0
 8        throttle                          throttle
 7:0      CRC-8 over bits 127:8             CRC-8 over bits 127:8
 =======  ================================  =======================================
 
-The idle payload is zero. The alignment payload is 96'hBCBC_BCBC_BCBC_BCBC_BCBC_BCBC.
+The latent field holds latent k at bits 20+Wk+W-1:20+Wk for k < K and 0 above
+(`Latent width and link`_). At the reset value of SHAPE, latent k is at bits
+20+6k+5:20+6k. The idle payload is zero. The alignment payload is
+96'hBCBC_BCBC_BCBC_BCBC_BCBC_BCBC.
 The PRBS payload is 96 successive bits of PRBS-7, the first of them in bit 115. The
 generator is a 7-bit register g set to 7'h7F at the start of the PRBS frames of each
 training. Each bit is b = g[6] ^ g[5], after which g becomes {g[5:0], b}. The
@@ -588,6 +644,40 @@ order.
 Throttle in the frame of slot n is high when all eight derandomizer entries are in
 use in phase 1 of slot n+8, as defined in `Occupancy and drops`_.
 
+Half link
+~~~~~~~~~
+
+With LINK_HALF set, each slot after lock gives one 64-bit frame with the fields of
+the full frame in the same order. Only the latent field and the payload are
+narrower.
+
+=======  ================================  =======================================
+Bits     Data frame                        Control frame
+=======  ================================  =======================================
+63:62    2'b10                             2'b01
+61:54    crossing tag                      crossing tag
+53:52    anomaly bits, bit 52 is bit 0     frame type: 0 idle, 1 alignment, 2 PRBS
+51:20    latent field, latent k at bits    payload
+         20+Wk+W-1:20+Wk for k < K, 0
+         above
+19:10    energy sum                        0
+9        suspect                           0
+8        throttle                          throttle
+7:0      CRC-8 over bits 63:8              CRC-8 over bits 63:8
+=======  ================================  =======================================
+
+The frame is sent as four 16-bit words on ``trig_data_o[15:0]``, bits 63:48 first,
+in the cycles of the full link's four words (cycles 32 to 35 of the slot).
+``trig_data_o[31:16]`` is 0 in every cycle of a half-link frame.
+``trig_valid_o`` and ``trig_first_o`` behave as on the full link. The idle payload
+is zero and the alignment payload is 32'hBCBC_BCBC, the low 32 bits of the full
+link's. The PRBS payload is the next 32 bits of the same PRBS-7 sequence, the first
+of them in bit 51. CRC-8 is computed as on the full link, over bits 63 down to 8.
+Because the CRC starts from 0, this equals the CRC of the same 56 bits with 64 zero
+bits in front of them.
+
+The readout record does not depend on LINK_HALF or LATENT_BITS.
+
 Training
 ~~~~~~~~
 
@@ -595,7 +685,21 @@ A link reset acting at slot s replaces the frames of slots s to s+ALIGN_LEN-1 wi
 alignment frames and those of the next PRBS_LEN slots with PRBS frames. Normal
 frames resume after that. A link reset during training restarts it. Each replaced
 frame is counted in TRAINING_FRAMES, and each link reset command in LINK_RESETS.
-With ALIGN_LEN or PRBS_LEN at 0 that part is skipped.
+With ALIGN_LEN or PRBS_LEN at 0 that part is skipped. Training frames take the
+format of their slot like any other frame, and the PRBS-7 sequence advances by the
+payload width of each PRBS frame, 96 bits on the full link and 32 on the half link.
+
+Set-up of a half-link module
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a hard reset SHAPE is at its reset value, so the block sends 128-bit frames.
+A module whose serializer passes 16 bits per cycle delivers only bits 111:96,
+79:64, 47:32 and 15:0 of them, and its receiver cannot decode these frames. The
+host must therefore, after every hard reset and after every change of LINK_HALF,
+write SHAPE in the configuration state and then send a link reset. From the first
+training frame of that link reset on, every frame has the new format. The frames
+sent before it are all in the configuration state and so carry no data that a
+trigger could use.
 
 Accept readout
 --------------
@@ -713,16 +817,26 @@ Settings (ANOMALY_MODE, LATENCY to PERIOD_LEN, DEC_DENSE_SHIFT, DEC_CONV_SHIFT,
 SHAPE and DEAD_MASK0 to DEAD_MASK7) can be written only in the configuration state.
 A write in the run state is refused, counted in REFUSED_WRITES and sets the REFUSED flag. A LATENCY write outside
 32 to 250 is refused in every state, counted in REFUSED_WRITES, and sets both REFUSED
-and LATENCY_REFUSED. A SHAPE write in the configuration state with CONV_STRIDE 0 and
-CONV_FILTERS above 1 is refused as a whole: SHAPE keeps its value, REFUSED_WRITES
-counts it once and both REFUSED and SHAPE_REFUSED are set. A SHAPE write in the run
-state is refused like any setting and sets REFUSED alone, whatever its value.
+and LATENCY_REFUSED. A SHAPE write in the configuration state is refused as a whole
+when any of these holds:
+
+- CONV_STRIDE is 0 and CONV_FILTERS is above 1 (stride 1 with more than two
+  filters);
+- LATENT_BITS is 5, 6 or 7;
+- K x W exceeds the latent field, 96 bits with LINK_HALF 0 or 32 bits with
+  LINK_HALF 1 (`Latent width and link`_).
+
+SHAPE then keeps its value, REFUSED_WRITES counts the write once whatever the
+number of causes, and both REFUSED and SHAPE_REFUSED are set. A SHAPE write in the
+run state is refused like any setting and sets REFUSED alone, whatever its value.
+A SHAPE value with bits 15:11 all set, which earlier register maps took with those
+bits ignored, is now refused for its LATENT_BITS of 7.
 
 =======  ===============  ======  =======  ==============================================
 Address  Name             Access  Reset    Contents
 =======  ===============  ======  =======  ==============================================
 0x00     ID               RO      0xB2     block identifier
-0x01     VERSION          RO      0x04     register map version
+0x01     VERSION          RO      0x05     register map version
 0x02     CTRL             RW      0x00     bit 0 RUN (request the run state when 1,
                                            return to configuration when 0); bit 1
                                            CLEAR, write 1 to clear all event counters,
@@ -763,7 +877,8 @@ Address  Name             Access  Reset    Contents
 0x50     DEC_BAD_ADDR     RO      0        bits 12:0 last uncorrectable golden
                                            decoder address (4,096 to 6,348), bit 15
                                            valid
-0x52     SHAPE            RW      0x07FF   11 bits, layer shape (see `Layer shape`_)
+0x52     SHAPE            RW      0x07FF   15 bits, layer shape and trigger format
+                                           (see `Layer shape`_)
 0x54     DEAD_MASK0 to    RW      0x00     one register per grid row k at 0x54+k, bit j
          DEAD_MASK7                        masks column j (see `Dead-channel mask`_)
 =======  ===============  ======  =======  ==============================================
@@ -877,8 +992,8 @@ Bit  Flag                     Set by
 14   DEC_GOLDEN_CORRECTED     DEC_GOLDEN_CORRECTED events
 15   DEC_GOLDEN_UNCORRECT.    DEC_GOLDEN_UNCORRECTABLE events
 16   DEC_PARITY               DEC_PARITY_HITS events
-17   SHAPE_REFUSED            a SHAPE write with stride 1 and more than
-                              two filters in the configuration state
+17   SHAPE_REFUSED            a SHAPE write refused for its value in the
+                              configuration state
 ===  =======================  ==========================================
 
 Errors
@@ -914,7 +1029,9 @@ buffer or derandomizer double error   sent as read, trailer bit 31 or 30,
 refused load or setting               no change, REFUSED_WRITES, REFUSED
 LATENCY outside 32 to 250             no change, REFUSED_WRITES, REFUSED, LATENCY_REFUSED
 SHAPE with stride 1 and over two      no change, REFUSED_WRITES, REFUSED, SHAPE_REFUSED
-filters in the configuration state
+filters, LATENT_BITS 5 to 7, or more
+latent bits than the link's field,
+in the configuration state
 parity hit in a word the shape does   none, the word is not checked
 not read
 full derandomizer                     accept dropped, empty record, DROPPED_ACCEPTS, DROP
@@ -965,6 +1082,9 @@ events of both stores in one cycle               each store counts and logs its 
                                                  nothing is merged
 ANOMALY_MODE write and a run request             the request waits for DEC_SWEPT while the
                                                  decoder is enabled
+SHAPE write and a frame in flight                the frame keeps the format that SHAPE held in
+                                                 cycle 29 of its slot for all four words, and
+                                                 is suspect
 ===============================================  =============================================
 
 Resets
@@ -990,7 +1110,9 @@ the first one seen. The I2C target is then idle and answers the first START afte
 it. A record being sent when the reset arrives is cut off. After the reset the grid
 locks again, the crossing, period and event numbers start from 0, registers take
 their reset values, and the block is in the configuration state. Within one scrub
-round the working copy holds the golden words again.
+round the working copy holds the golden words again. SHAPE is back at the full
+link and six-bit latents, so a half-link module needs the set-up of
+`Set-up of a half-link module`_ again.
 
 Command resets
 ~~~~~~~~~~~~~~

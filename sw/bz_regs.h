@@ -38,7 +38,7 @@
 
 /* identification values */
 #define BZ_ID_VALUE 0xB2u
-#define BZ_VERSION_VALUE 0x04u
+#define BZ_VERSION_VALUE 0x05u
 
 /* reset values */
 #define BZ_CTRL_RESET 0x00u
@@ -121,11 +121,20 @@
 #define BZ_SHAPE_LATENTS_MASK 0x00F0u
 #define BZ_SHAPE_DEC_FILTERS_SHIFT 8u
 #define BZ_SHAPE_DEC_FILTERS_MASK 0x0700u
+#define BZ_SHAPE_LATENT_BITS_SHIFT 11u
+#define BZ_SHAPE_LATENT_BITS_MASK 0x3800u
+#define BZ_SHAPE_LINK_HALF_SHIFT 14u
+#define BZ_SHAPE_LINK_HALF_MASK 0x4000u
 #define BZ_SHAPE(stride, filters, latents, dec_filters) \
   ((((unsigned)(filters) - 1u) << BZ_SHAPE_CONV_FILTERS_SHIFT) | \
    (((unsigned)(stride) - 1u) << BZ_SHAPE_CONV_STRIDE_SHIFT) | \
    (((unsigned)(latents) - 1u) << BZ_SHAPE_LATENTS_SHIFT) | \
    (((unsigned)(dec_filters) - 1u) << BZ_SHAPE_DEC_FILTERS_SHIFT))
+
+/* latent width W of 2 to 6 bits stored as 6 - W; link_half selects the 16-bit link */
+#define BZ_SHAPE_FORMAT(latent_width, link_half) \
+  (((6u - (unsigned)(latent_width)) << BZ_SHAPE_LATENT_BITS_SHIFT) | \
+   (((unsigned)(link_half) & 1u) << BZ_SHAPE_LINK_HALF_SHIFT))
 
 /* settings */
 #define BZ_LATENCY_MIN 32u

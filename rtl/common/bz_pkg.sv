@@ -57,7 +57,19 @@ package bz_pkg;
   localparam int unsigned Stride1UnitsPerFilter = Stride1FilterLanes / FilterUnitLanes;
   localparam int unsigned Stride1Lanes = Stride1Filters * Stride1FilterLanes;
 
+  // latent width stored as LatentWidth - W, so 0 is the full six bits
+  localparam int unsigned LatentBitsWidth = 3;
+  localparam int unsigned LatentBitsMin = 2;
+  localparam logic [LatentBitsWidth-1:0] LatentBitsMaxCode =
+      LatentBitsWidth'(LatentWidth - LatentBitsMin);
+
+  // latent field of the trigger frame on the full and the half link
+  localparam int unsigned TrigLatentBits = NumLatents * LatentWidth;
+  localparam int unsigned TrigHalfLatentBits = 32;
+
   typedef struct packed {
+    logic link_half;
+    logic [LatentBitsWidth-1:0] latent_bits;
     logic [FilterCountWidth-1:0] dec_filters;
     logic [LatentCountWidth-1:0] latents;
     logic conv_stride;
@@ -66,11 +78,21 @@ package bz_pkg;
 
   localparam int unsigned ShapeWidth = $bits(bz_shape_t);
   localparam bz_shape_t ShapeReset = '{
+      link_half: 1'b0,
+      latent_bits: '0,
       dec_filters: '1,
       latents: '1,
       conv_stride: 1'b1,
       conv_filters: '1
   };
+
+  // trigger frame format, sampled by the framer once per slot
+  typedef struct packed {
+    logic link_half;
+    logic [LatentBitsWidth-1:0] latent_bits;
+  } bz_trig_format_t;
+
+  localparam bz_trig_format_t TrigFormatReset = '{link_half: 1'b0, latent_bits: '0};
 
   // counts in use, the first count + 1 bits set for a count stored minus one
   function automatic logic [NumLatents-1:0] in_use_mask(input logic [LatentCountWidth-1:0] count);
@@ -81,6 +103,22 @@ package bz_pkg;
   function automatic logic shape_allowed(input logic conv_stride,
                                          input logic [FilterCountWidth-1:0] conv_filters);
     return conv_stride || 32'(conv_filters) < Stride1Filters;
+  endfunction
+
+  // the latents in use must fit the frame's latent field at their width
+  function automatic logic format_allowed(input logic [LatentCountWidth-1:0] latents,
+                                          input logic [LatentBitsWidth-1:0] latent_bits,
+                                          input logic link_half);
+    int unsigned field_bits;
+    field_bits = link_half ? TrigHalfLatentBits : TrigLatentBits;
+    return latent_bits <= LatentBitsMaxCode &&
+        (32'(latents) + 1) * (LatentWidth - 32'(latent_bits)) <= field_bits;
+  endfunction
+
+  // every field of a SHAPE write legal
+  function automatic logic shape_legal(input bz_shape_t shape);
+    return shape_allowed(shape.conv_stride, shape.conv_filters) &&
+        format_allowed(shape.latents, shape.latent_bits, shape.link_half);
   endfunction
 
   // filter whose weights and bias a filter unit reads
@@ -144,6 +182,8 @@ package bz_pkg;
   // links
   localparam int unsigned TrigWidth = 32;
   localparam int unsigned TrigFrameWidth = 128;
+  localparam int unsigned TrigHalfWidth = 16;
+  localparam int unsigned TrigHalfFrameWidth = 64;
   localparam int unsigned RoWidth = 32;
   localparam int unsigned RecordWords = 27;
   localparam int unsigned ShortRecordWords = 2;
@@ -350,7 +390,7 @@ package bz_pkg;
   localparam int unsigned RegDataWidth = 8;
   localparam logic [3:0] I2cAddrBase = 4'b1001;
   localparam logic [7:0] IdValue = 8'hB2;
-  localparam logic [7:0] VersionValue = 8'h04;
+  localparam logic [7:0] VersionValue = 8'h05;
   localparam logic [7:0] RegId = 8'h00;
   localparam logic [7:0] RegVersion = 8'h01;
   localparam logic [7:0] RegCtrl = 8'h02;
