@@ -62,32 +62,44 @@ module bz_dense_latent
     logic conv_stride;
     logic [FilterCountWidth-1:0] conv_filters;
     logic [LatentCountWidth-1:0] latents;
+    logic [LatentBitsWidth-1:0] latent_bits;
   } shape_copy_t;
 
   localparam shape_copy_t ShapeCopyReset = '{
       conv_stride: ShapeReset.conv_stride,
       conv_filters: ShapeReset.conv_filters,
-      latents: ShapeReset.latents
+      latents: ShapeReset.latents,
+      latent_bits: ShapeReset.latent_bits
   };
 
-  // Round half up and clamp to the latent range. The shift is made first and the last bit
-  // shifted out is added after it, which keeps the carry to the six latent bits. A shift
-  // past the accumulator width leaves the sign and its round bit, so the result is 0.
+  // bounds of the signed W-bit range, sign-extended to the latent register
+  typedef struct packed {
+    logic [DenseAccWidth-1:0] upper_mask;
+    logic [LatentWidth-1:0] max;
+    logic [LatentWidth-1:0] min;
+  } range_t;
+
+  // Round half up and clamp to the W-bit range. The shift is made first and the last bit
+  // shifted out is added after it, which keeps the carry to the latent bits. A shift past
+  // the accumulator width leaves the sign and its round bit, so the result is 0. The bounds
+  // come decoded from the registered shape copy, so the width adds no logic in series
+  // with the shift.
   function automatic logic [LatentWidth-1:0] requantize(input logic [DenseAccWidth-1:0] sum,
-                                                        input logic [ShiftWidth-1:0] shift);
+                                                        input logic [ShiftWidth-1:0] shift,
+                                                        input range_t range);
     logic signed [DenseAccWidth:0] extended;
     logic [DenseAccWidth-1:0] shifted;
     logic round_up;
-    logic [DenseAccWidth-LatentWidth:0] upper;
+    logic outside;
     extended = $signed({sum, 1'b0}) >>> shift;
     shifted  = extended[DenseAccWidth:1];
     round_up = extended[0];
-    upper    = shifted[DenseAccWidth-1:LatentWidth-1];
-    if (upper != '0 && upper != '1) begin
-      return shifted[DenseAccWidth-1] ? LatentMin : LatentMax;
+    outside  = |((shifted ^ {DenseAccWidth{shifted[DenseAccWidth-1]}}) & range.upper_mask);
+    if (outside) begin
+      return shifted[DenseAccWidth-1] ? range.min : range.max;
     end
-    if (round_up && shifted[LatentWidth-1:0] == LatentMax) begin
-      return LatentMax;
+    if (round_up && shifted[LatentWidth-1:0] == range.max) begin
+      return range.max;
     end
     return shifted[LatentWidth-1:0] + LatentWidth'(round_up);
   endfunction
@@ -109,7 +121,8 @@ module bz_dense_latent
   assign shape_d = '{
           conv_stride: shape_i.conv_stride,
           conv_filters: shape_i.conv_filters,
-          latents: shape_i.latents
+          latents: shape_i.latents,
+          latent_bits: shape_i.latent_bits
       };
 
   bz_tmr_reg #(
@@ -449,6 +462,15 @@ module bz_dense_latent
       .mismatch_o(shift_mismatch)
   );
 
+  // W-bit range from the shape copy, the sign bit W-1 and everything above it
+  range_t range;
+  logic [LatentWidth-1:0] latent_width;
+
+  assign latent_width = LatentWidth'(LatentWidth) - LatentWidth'(shape_q.latent_bits);
+  assign range.upper_mask = {DenseAccWidth{1'b1}} << (latent_width - 1'b1);
+  assign range.max = LatentMax >> shape_q.latent_bits;
+  assign range.min = LatentMin >>> shape_q.latent_bits;
+
   // rounding and saturation, a latent not in use gives 0
   logic [LatentWidth-1:0] latent_d;
   logic latent_error;
@@ -456,7 +478,7 @@ module bz_dense_latent
   out_ctl_t out_ctl_q;
   logic out_ctl_mismatch;
 
-  assign latent_d = latent_used ? requantize(acc_q, shift_q) : '0;
+  assign latent_d = latent_used ? requantize(acc_q, shift_q, range) : '0;
 
   bz_par_reg #(
       .Width(LatentWidth)
@@ -566,6 +588,22 @@ module bz_dense_latent
                    param_hit_o.valid && param_hit_o.addr != ParamAddrWidth'(BiasAddr)
                    |-> conv_lane_used($past(shape_q.conv_stride), $past(shape_q.conv_filters),
                                       hit_step, hit_lane));
+
+  // a latent leaves inside the signed range of the width it was saturated to
+  logic [LatentBitsWidth-1:0] saturated_bits;
+  int latent_limit;
+
+  always_ff @(posedge clk_i) begin
+    saturated_bits <= shape_q.latent_bits;
+  end
+
+  assign latent_limit = 1 << (LatentWidth - 1 - int'(saturated_bits));
+
+  a_latent_range :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   latent_valid_o && !latent_error |->
+                   int'($signed(latent_o)) >= -latent_limit &&
+                   int'($signed(latent_o)) < latent_limit);
 
   // a latent not in use leaves as 0
   a_unused_zero :
