@@ -813,6 +813,15 @@ the word's parity bit). The reset synchronizer copies are
 one-hot row select of filter group f in latent k is
 ``u_encoder.u_dense.g_latent[k].u_latent.g_filter[f].select_q``.
 
+The copies of the trigger format are ``u_encoder.u_dense.g_latent[k].u_latent.u_shape``
+(a ``shape_copy_t`` of {CONV_STRIDE, CONV_FILTERS, LATENTS, LATENT_BITS}, LATENT_BITS in
+bits 2:0) and ``u_framer.u_format`` (a ``bz_trig_format_t``, LINK_HALF in bit 3 and
+LATENT_BITS in bits 2:0), each with its copies at ``g_copy[k].value_q``. The register
+file holds both fields in ``u_regfile.u_cfg`` with the rest of SHAPE. The latent
+register of latent k is the ``bz_par_reg``
+``u_encoder.u_dense.g_latent[k].u_latent.u_latent_reg``, six bits with the latent
+sign-extended.
+
 The decoder ``u_decoder`` and its store ``u_dec_store`` have these access points. The
 decoder store's golden word a (decoder word 4,096 + a) is ``u_dec_store.u_golden.mem[a]``
 and its broadcast write is the net ``dec_param_wr`` in ``bz_top``. Decoder bank

@@ -285,3 +285,45 @@ through and held.
      - VERSION changes with the register map, to 0x04.
      - ``top-mask_refused`` (VERSION 0x04, every DEAD_MASK register read back after a
        write)
+
+The latent-width plan was reviewed in the same way, with the released specification
+and the framer, dense layer, scorer and register file. The half frame's 64 bits, the
+packing for every width and count, the shared CRC tree with leading zeros, training
+at half width, the scorer and decoder on sign-extended latents, the refusal edges
+(16 x 2 accepted, 11 x 3 refused on the half link), a change of format with frames in
+flight, upsets of the new copies and the latency were worked through and held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - The new fields can only take bits 15:11, which every SHAPE value written so far
+       leaves at 0 (0x057B, 0x07F1, 0x0371). With the width stored as W - 1, 0 would be
+       illegal, so a host writing 0x0371 would be refused, and the run state would
+       start with stride-1 weights in a stride-2 network and no frame flagged. The
+       reset value would also change from 0x07FF.
+     - high
+     - LATENT_BITS is stored as 6 - W (0 is six bits, 5 to 7 refused) and LINK_HALF 0
+       is the full link, so earlier values keep their meaning and the reset value
+       stays 0x07FF.
+     - ``top-format_compat`` (every SHAPE value accepted before, read back and
+       compared with the committed NumPy sets and the model, SHAPE 0x07FF after
+       reset), ``top-shape_refused``, ``top-shape_vectors``, ``unit-slowctrl``
+   * - F2
+     - After a hard reset SHAPE is at the full link. A 16-bit serializer passes bits
+       111:96, 79:64, 47:32 and 15:0 of each 128-bit frame, which the receiver reads
+       as 64-bit frames with a bad header and CRC until the host has written SHAPE and
+       sent a link reset.
+     - low
+     - No RTL change. The frames of the configuration state are all flagged, and the
+       specification's set-up procedure and the known limits say that a half-link
+       module is decodable only after SHAPE is written and a link reset has trained
+       the link.
+     - ``top-half_setup`` (hard reset, half-link SHAPE and link reset, every frame
+       from the first training frame on decoded on the half-link receiver)

@@ -170,6 +170,13 @@ Design weaknesses
        they leave the bank's parity tree, which ``make synth SYNTH_TOP=bz_capture``
        times at about 1.5 ns. The path from the bank to the report register has more
        than 12 ns of slack there, before placement.
+   * - Half-link module undecodable after a hard reset
+     - SHAPE returns to the full link at every hard reset, so a module fitted with a
+       16-bit serializer sends 128-bit frames that its receiver cannot decode until
+       the host has written SHAPE and sent a link reset (review finding F2). These
+       frames all fall in the configuration state. The set-up procedure of the
+       specification requires the write and the link reset after every hard reset and
+       every change of LINK_HALF, and ``top-half_setup`` follows it.
    * - Mutants first stopped by a design assertion
      - M64, M65 and M66 in the mask stage first fire the stage's own ``a_masked``
        assertion in ``unit-capture``. With assertions off, the testbench's reference
