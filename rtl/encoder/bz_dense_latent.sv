@@ -75,8 +75,8 @@ module bz_dense_latent
   // bounds of the signed W-bit range, sign-extended to the latent register
   typedef struct packed {
     logic [DenseAccWidth-1:0] upper_mask;
-    logic [LatentWidth-1:0] max;
-    logic [LatentWidth-1:0] min;
+    logic [LatentWidth-1:0]   max;
+    logic [LatentWidth-1:0]   min;
   } range_t;
 
   // Round half up and clamp to the W-bit range. The shift is made first and the last bit
@@ -86,7 +86,7 @@ module bz_dense_latent
   // with the shift.
   function automatic logic [LatentWidth-1:0] requantize(input logic [DenseAccWidth-1:0] sum,
                                                         input logic [ShiftWidth-1:0] shift,
-                                                        input range_t range);
+                                                        input range_t bounds);
     logic signed [DenseAccWidth:0] extended;
     logic [DenseAccWidth-1:0] shifted;
     logic round_up;
@@ -94,12 +94,12 @@ module bz_dense_latent
     extended = $signed({sum, 1'b0}) >>> shift;
     shifted  = extended[DenseAccWidth:1];
     round_up = extended[0];
-    outside  = |((shifted ^ {DenseAccWidth{shifted[DenseAccWidth-1]}}) & range.upper_mask);
+    outside  = |((shifted ^{DenseAccWidth{shifted[DenseAccWidth-1]}}) & bounds.upper_mask);
     if (outside) begin
-      return shifted[DenseAccWidth-1] ? range.min : range.max;
+      return shifted[DenseAccWidth-1] ? bounds.min : bounds.max;
     end
-    if (round_up && shifted[LatentWidth-1:0] == range.max) begin
-      return range.max;
+    if (round_up && shifted[LatentWidth-1:0] == bounds.max) begin
+      return bounds.max;
     end
     return shifted[LatentWidth-1:0] + LatentWidth'(round_up);
   endfunction
@@ -463,13 +463,13 @@ module bz_dense_latent
   );
 
   // W-bit range from the shape copy, the sign bit W-1 and everything above it
-  range_t range;
+  range_t latent_range;
   logic [LatentWidth-1:0] latent_width;
 
   assign latent_width = LatentWidth'(LatentWidth) - LatentWidth'(shape_q.latent_bits);
-  assign range.upper_mask = {DenseAccWidth{1'b1}} << (latent_width - 1'b1);
-  assign range.max = LatentMax >> shape_q.latent_bits;
-  assign range.min = LatentMin >>> shape_q.latent_bits;
+  assign latent_range.upper_mask = {DenseAccWidth{1'b1}} << (latent_width - 1'b1);
+  assign latent_range.max = LatentMax >> shape_q.latent_bits;
+  assign latent_range.min = LatentMin >>> shape_q.latent_bits;
 
   // rounding and saturation, a latent not in use gives 0
   logic [LatentWidth-1:0] latent_d;
@@ -478,7 +478,7 @@ module bz_dense_latent
   out_ctl_t out_ctl_q;
   logic out_ctl_mismatch;
 
-  assign latent_d = latent_used ? requantize(acc_q, shift_q, range) : '0;
+  assign latent_d = latent_used ? requantize(acc_q, shift_q, latent_range) : '0;
 
   bz_par_reg #(
       .Width(LatentWidth)

@@ -22,37 +22,45 @@ module bz_trig_framer
 
   localparam int unsigned FrameWords = TrigFrameWidth / TrigWidth;
   localparam int unsigned WordIndexWidth = $clog2(FrameWords);
-  localparam int unsigned PayloadWidth = NumLatents * LatentWidth;
+  localparam int unsigned PayloadWidth = TrigLatentBits;
+  localparam int unsigned HalfPayloadWidth = TrigHalfLatentBits;
   localparam int unsigned BodyWidth = TrigFrameWidth - Crc8Width;
+  localparam int unsigned HalfPadWidth = TrigWidth - TrigHalfWidth;
+  localparam int unsigned NumLatentCodes = 32'(LatentBitsMaxCode) + 1;
   localparam int unsigned PrbsWidth = $bits(PrbsSeed);
   localparam int unsigned TrainCountWidth = $bits(PrbsLenReset);
   localparam int unsigned HeaderWidth = $bits(TrigHeaderData);
-  localparam int unsigned ReservedWidth = EsumWidth + 1;
-  localparam int unsigned NumTmr = 6;
+  localparam int unsigned NumTmr = 7;
 
   // the request of the slot named by a link reset arrives this many cycles after the pulse,
   // and the line stops one short because the training step is prepared a cycle ahead
   localparam int unsigned LinkResetDelay = 32;
   localparam int unsigned PendingWidth = LinkResetDelay - 1;
 
+  // the fields around the latent field or payload, shared by both frame widths
   typedef struct packed {
     logic [HeaderWidth-1:0] header;
     logic [TagWidth-1:0] tag;
-    logic [NumThresholds-1:0] anomaly;
-    logic [PayloadWidth-1:0] latents;
+    logic [NumThresholds-1:0] kind;
+  } head_t;
+
+  typedef struct packed {
     logic [EsumWidth-1:0] esum;
     logic suspect;
     logic throttle;
-  } data_body_t;
+  } tail_t;
 
   typedef struct packed {
-    logic [HeaderWidth-1:0] header;
-    logic [TagWidth-1:0] tag;
-    ctrl_type_e kind;
-    logic [PayloadWidth-1:0] payload;
-    logic [ReservedWidth-1:0] reserved;
-    logic throttle;
-  } ctrl_body_t;
+    head_t head;
+    logic [PayloadWidth-1:0] field;
+    tail_t tail;
+  } body_t;
+
+  typedef struct packed {
+    head_t head;
+    logic [HalfPayloadWidth-1:0] field;
+    tail_t tail;
+  } half_body_t;
 
   typedef enum logic [1:0] {
     TrainNone,
@@ -96,15 +104,38 @@ module bz_trig_framer
   logic [NumTmr-1:0] mismatch;
   logic [FrameWords-1:0] word_mismatch;
 
+  bz_trig_format_t format_q;
   logic restart;
   logic [PrbsWidth-1:0] prbs_next;
+  logic [PrbsWidth-1:0] prbs_half_next;
   logic [PayloadWidth-1:0] prbs_bits;
-  data_body_t data_body;
-  ctrl_body_t ctrl_body;
-  logic [BodyWidth-1:0] body;
+  logic data_frame;
+  logic [NumLatentCodes-1:0][PayloadWidth-1:0] full_fields;
+  logic [NumLatentCodes-1:0][HalfPayloadWidth-1:0] half_fields;
+  logic [PayloadWidth-1:0] field;
+  head_t head;
+  tail_t tail;
+  body_t body;
+  half_body_t half_body;
+  logic [BodyWidth-1:0] crc_data;
   logic [Crc8Width-1:0] crc;
   logic [TrigFrameWidth-1:0] frame;
+  logic [TrigHalfFrameWidth-1:0] half_frame;
   logic [FrameWords-1:0][TrigWidth-1:0] frame_q;
+
+  // latent k in its low width bits from bit width * k, as long as it fits the field
+  function automatic logic [PayloadWidth-1:0] pack_latents(
+      input logic [NumLatents-1:0][LatentWidth-1:0] latents, input int unsigned width,
+      input int unsigned field_bits);
+    logic [PayloadWidth-1:0] packed_field;
+    packed_field = '0;
+    for (int unsigned k = 0; k < NumLatents; k++) begin
+      if (width * (k + 1) <= field_bits) begin
+        for (int unsigned b = 0; b < width; b++) packed_field[width*k+b] = latents[k][b];
+      end
+    end
+    return packed_field;
+  endfunction
 
   // link resets in flight, one tap per cycle
   assign pending_d = {pending_q[PendingWidth-2:0], cmd_i.link_reset};
@@ -119,6 +150,19 @@ module bz_trig_framer
       .d_i       (pending_d),
       .q_o       (pending_q),
       .mismatch_o(mismatch[0])
+  );
+
+  // frame format, one cycle behind the register and sampled with the request
+  bz_tmr_reg #(
+      .T(bz_trig_format_t),
+      .ResetValue(TrigFormatReset)
+  ) u_format (
+      .clk_i,
+      .rst_ni,
+      .en_i      (1'b1),
+      .d_i       ('{link_half: cfg_i.shape.link_half, latent_bits: cfg_i.shape.latent_bits}),
+      .q_o       (format_q),
+      .mismatch_o(mismatch[6])
   );
 
   // training step of the next request, prepared a cycle ahead to keep it off the crc path
@@ -154,11 +198,13 @@ module bz_trig_framer
   );
 
   bz_prbs7 #(
-      .Bits(PayloadWidth)
+      .Bits    (PayloadWidth),
+      .PartBits(HalfPayloadWidth)
   ) u_prbs (
-      .state_i(upcoming_q.prbs),
-      .bits_o (prbs_bits),
-      .state_o(prbs_next)
+      .state_i     (upcoming_q.prbs),
+      .bits_o      (prbs_bits),
+      .part_state_o(prbs_half_next),
+      .state_o     (prbs_next)
   );
 
   // training state after this request
@@ -175,7 +221,7 @@ module bz_trig_framer
         end
       end
       TrainPrbs: begin
-        train_d.next.prbs = prbs_next;
+        train_d.next.prbs = format_q.link_half ? prbs_half_next : prbs_next;
         if (upcoming_q.remaining == TrainCountWidth'(1)) begin
           train_d.next.mode = TrainNone;
         end
@@ -199,33 +245,53 @@ module bz_trig_framer
       .mismatch_o(mismatch[1])
   );
 
-  // frame assembly
+  // Latent field of every width on both links, selected by the format copy. The framer
+  // holds no copy of LATENTS because the latents from K on arrive as 0, so packing every
+  // latent that fits leaves the field 0 above the last one in use.
   always_comb begin
-    data_body.header = TrigHeaderData;
-    data_body.tag = trig_req_i.tag;
-    data_body.anomaly = trig_req_i.anomaly;
-    data_body.latents = trig_req_i.latents;
-    data_body.esum = trig_req_i.esum;
-    data_body.suspect = trig_req_i.suspect;
-    data_body.throttle = throttle_i;
-
-    ctrl_body.header = TrigHeaderControl;
-    ctrl_body.tag = trig_req_i.tag;
-    ctrl_body.kind = CtrlIdle;
-    ctrl_body.payload = '0;
-    ctrl_body.reserved = '0;
-    ctrl_body.throttle = throttle_i;
-    if (upcoming_q.mode == TrainAlign) begin
-      ctrl_body.kind = CtrlAlign;
-      ctrl_body.payload = AlignPayload;
-    end else if (upcoming_q.mode == TrainPrbs) begin
-      ctrl_body.kind = CtrlPrbs;
-      ctrl_body.payload = prbs_bits;
+    for (int unsigned c = 0; c < NumLatentCodes; c++) begin
+      full_fields[c] = pack_latents(trig_req_i.latents, LatentWidth - c, PayloadWidth);
+      half_fields[c] =
+          HalfPayloadWidth'(pack_latents(trig_req_i.latents, LatentWidth - c, HalfPayloadWidth));
     end
   end
 
-  assign body = (trig_req_i.present && upcoming_q.mode == TrainNone) ? BodyWidth'(data_body)
-      : BodyWidth'(ctrl_body);
+  // frame assembly
+  assign data_frame = trig_req_i.present && upcoming_q.mode == TrainNone;
+
+  always_comb begin
+    head.header = TrigHeaderControl;
+    head.tag = trig_req_i.tag;
+    head.kind = CtrlIdle;
+    tail = '{esum: '0, suspect: 1'b0, throttle: throttle_i};
+    field = '0;
+    if (data_frame) begin
+      head.header = TrigHeaderData;
+      head.kind = trig_req_i.anomaly;
+      tail.esum = trig_req_i.esum;
+      tail.suspect = trig_req_i.suspect;
+      // one-hot select over the widths, a refused code leaves the field empty
+      for (int unsigned c = 0; c < NumLatentCodes; c++) begin
+        if (format_q.latent_bits == LatentBitsWidth'(c)) begin
+          field |= format_q.link_half ? PayloadWidth'(half_fields[c]) : full_fields[c];
+        end
+      end
+    end else if (upcoming_q.mode == TrainAlign) begin
+      head.kind = CtrlAlign;
+      field = format_q.link_half ? PayloadWidth'(AlignPayload[HalfPayloadWidth-1:0]) : AlignPayload;
+    end else if (upcoming_q.mode == TrainPrbs) begin
+      head.kind = CtrlPrbs;
+      field = format_q.link_half ?
+          PayloadWidth'(prbs_bits[PayloadWidth-1-:HalfPayloadWidth]) : prbs_bits;
+    end
+  end
+
+  assign body = '{head: head, field: field, tail: tail};
+  assign half_body = '{head: head, field: field[HalfPayloadWidth-1:0], tail: tail};
+
+  // A half body enters the same tree with zeros in front, which leave the crc at its
+  // initial value of zero.
+  assign crc_data = format_q.link_half ? BodyWidth'(half_body) : BodyWidth'(body);
 
   bz_crc #(
       .CrcWidth (Crc8Width),
@@ -233,15 +299,22 @@ module bz_trig_framer
       .DataWidth(BodyWidth)
   ) u_crc (
       .crc_i (Crc8Init),
-      .data_i(body),
+      .data_i(crc_data),
       .crc_o (crc)
   );
 
   assign frame = {body, crc};
+  assign half_frame = {half_body, crc};
 
   // The frame words follow the crc and are triplicated. A bit flipped here would leave
   // unflagged, with only the receiver's crc check to find it.
   for (genvar w = 0; w < FrameWords; w++) begin : g_frame
+    logic [TrigWidth-1:0] word_d;
+
+    assign word_d = format_q.link_half ?
+        {HalfPadWidth'(0), half_frame[TrigHalfFrameWidth-1-w*TrigHalfWidth-:TrigHalfWidth]} :
+        frame[TrigFrameWidth-1-w*TrigWidth-:TrigWidth];
+
     bz_tmr_reg #(
         .T(logic [TrigWidth-1:0]),
         .ResetValue('0)
@@ -249,7 +322,7 @@ module bz_trig_framer
         .clk_i,
         .rst_ni,
         .en_i      (trig_req_i.valid),
-        .d_i       (frame[TrigFrameWidth-1-w*TrigWidth-:TrigWidth]),
+        .d_i       (word_d),
         .q_o       (frame_q[w]),
         .mismatch_o(word_mismatch[w])
     );
@@ -296,8 +369,7 @@ module bz_trig_framer
 
   // events
   assign events_d.training_frame = trig_req_i.valid && (upcoming_q.mode != TrainNone);
-  assign events_d.suspect_frame = trig_req_i.valid && (upcoming_q.mode == TrainNone)
-      && trig_req_i.present && trig_req_i.suspect;
+  assign events_d.suspect_frame  = trig_req_i.valid && data_frame && trig_req_i.suspect;
 
   bz_tmr_reg #(
       .T(framer_events_t),
@@ -325,11 +397,24 @@ module bz_trig_framer
 
 `ifndef SYNTHESIS
   logic assert_rst_n;
+  bz_trig_format_t assert_frame_format;
+  bz_trig_format_t assert_link_format;
 
   bz_rst_vote u_assert_rst (
       .rst_ni,
       .rst_no(assert_rst_n)
   );
+
+  // format of the frame in the word registers and of the word on the link
+  always_ff @(posedge clk_i) begin
+    if (!assert_rst_n) begin
+      assert_frame_format <= TrigFormatReset;
+      assert_link_format  <= TrigFormatReset;
+    end else begin
+      if (trig_req_i.valid) assert_frame_format <= format_q;
+      if (link_q.loaded) assert_link_format <= assert_frame_format;
+    end
+  end
 
   // verible splits system calls inside properties, so this block keeps its own layout
   // verilog_format: off
@@ -368,6 +453,29 @@ module bz_trig_framer
   a_training_flag :
   assert property (@(posedge clk_i) disable iff (!assert_rst_n)
       train_q.next.mode != TrainNone |-> train_q.active);
+
+  // frame format
+  a_format_legal :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      format_q.latent_bits <= LatentBitsMaxCode);
+
+  // SHAPE takes a write only while run is low, and the copy follows it a cycle later
+  a_format_in_configuration :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      format_q != $past(format_q) |-> !$past(cfg_i.run, 2));
+
+  a_format_per_frame :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      trig_valid_o && !trig_first_o |-> assert_link_format == $past(assert_link_format));
+
+  a_half_upper_zero :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      trig_valid_o && assert_link_format.link_half |-> trig_data_o[TrigWidth-1:TrigHalfWidth] == '0);
+
+  a_header_in_place :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      trig_first_o |-> (assert_link_format.link_half ? trig_data_o[TrigHalfWidth-1-:HeaderWidth] :
+      trig_data_o[TrigWidth-1-:HeaderWidth]) inside {TrigHeaderData, TrigHeaderControl});
 
   // verilog_format: on
 `endif

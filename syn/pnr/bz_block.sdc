@@ -42,6 +42,10 @@ switch -glob $block {
     # the transposed convolution and the activation delay check parity at their outputs
     set shared_inputs {grid_suspect_i act_error_i*}
   }
+  bz_trig_framer {
+    # the encoder selects the aligned result by its pointer and ORs parity errors into suspect
+    set shared_inputs {trig_req_i*}
+  }
   bz_capture_lane {
     # Samples come from the front-end pins and the quarter through the lock select. The
     # parameter words are the bank registers themselves. Their error bits pass only the
