@@ -681,7 +681,9 @@ loaded from ``cfg_i.shape`` in every cycle. In cycle 30 the copy selects the pac
 of the latent field and the frame width, and both formats go through one CRC-8 tree.
 A half frame's 56 body bits enter it with 64 zero bits in front, which leave the CRC
 at its initial value 0. The word registers are loaded once per slot, with the
-request, so the format of a frame cannot change between its words. On the half link
+request, so the format of a frame cannot change between its words. The framer holds
+no copy of LATENTS, because the latents from K on arrive as 0, and a LATENT_BITS code
+above 4, which only a double upset of the copy can give, leaves the latent field 0. On the half link
 word w holds frame bits 63-16w down to 48-16w in its low 16 bits and 0 in its upper
 16 bits, and the word sequencer is the same for both formats. The PRBS-7 generator
 gives 96 bits per step and the state after the first 32 of them as well, and the
@@ -761,12 +763,15 @@ write leaves, so that an ANOMALY_MODE write in the cycle that the stores go idle
 waits for DEC_SWEPT.
 
 SHAPE is the field ``shape`` of ``u_cfg`` and is written like the other wide settings,
-from the staged low byte and the high byte. A high byte that would give stride 1 with
-more than two filters (``shape_allowed`` false) leaves ``u_cfg`` unchanged and raises
-``refused_write`` and ``shape_refused`` in the register file's events together, so the
-refusal counts once. In the run state every SHAPE write is refused as a setting and
-raises ``refused_write`` alone. ``bz_seu_mgr`` sets SHAPE_REFUSED (sticky bit 17) from
-``shape_refused``, which has no counter of its own.
+from the staged low byte and the high byte. Bits 14:0 are kept and bit 15 is dropped.
+The write is checked as a whole by ``shape_legal`` of ``bz_pkg``, which requires both
+the stride rule (``shape_allowed``) and the format rule (``format_allowed``, which
+allows LATENT_BITS up to 4 and K x W within the latent field of the link). A value
+that fails either rule leaves ``u_cfg`` unchanged and raises ``refused_write`` and
+``shape_refused`` in the register file's events together for one cycle, so the refusal
+counts once whatever the number of causes. In the run state every SHAPE write is
+refused as a setting and raises ``refused_write`` alone. ``bz_seu_mgr`` sets
+SHAPE_REFUSED (sticky bit 17) from ``shape_refused``, which has no counter of its own.
 
 Access points
 -------------
@@ -791,7 +796,9 @@ Name                                                Contents
                                                     ``bz_param_bank``
 ``<register>.data_q``, ``<register>.parity_q``      a ``bz_par_reg`` pipeline register
 ``u_framer.g_frame[w].u_word.g_copy[k].value_q``    copy k of trigger frame word w, frame
-                                                    bits 127-32w down to 96-32w
+                                                    bits 127-32w down to 96-32w, or on the
+                                                    half link bits 63-16w down to 48-16w
+                                                    in bits 15:0 and 0 above
 ==================================================  ==========================================
 
 The working parameter banks are ``u_encoder.u_capture.u_pedestal_bank``,

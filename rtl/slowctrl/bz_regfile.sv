@@ -348,12 +348,13 @@ module bz_regfile
           if (!cfg_q.run) cfg_d.period_len = CrossingWidth'({wdata, bus_q.staging});
         end
 
-        // A shape the convolution cannot run is refused as a whole. In the run state every
-        // SHAPE write is refused as a setting, and the shape refusal is not flagged.
+        // A shape the arrays or the trigger frame cannot carry is refused as a whole, and
+        // counted once whatever the number of causes. In the run state every SHAPE write is
+        // refused as a setting, and the shape refusal is not flagged.
         RegShape + RegAddrWidth'(1): begin
           setting_write = 1'b1;
           if (!cfg_q.run) begin
-            if (shape_allowed(shape_written.conv_stride, shape_written.conv_filters)) begin
+            if (shape_legal(shape_written)) begin
               cfg_d.shape = shape_written;
             end else begin
               bus_d.shape_refused = 1'b1;
@@ -612,9 +613,8 @@ module bz_regfile
   assert property (@(posedge clk_i) disable iff (!rst_n)
       events_o.latency_refused |-> events_o.refused_write);
 
-  shape_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-      shape_allowed(cfg_o.shape.conv_stride, cfg_o.shape.conv_filters));
+  shape_held_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_n) shape_legal(cfg_o.shape));
 
   shape_refusal_counted :
   assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -623,6 +623,21 @@ module bz_regfile
   refused_shape_kept :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       bus_d.shape_refused |=> $stable(cfg_o.shape));
+
+  shape_refused_for_value :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      write_valid && addr == RegShape + RegAddrWidth'(1) && !cfg_q.run |=>
+      events_o.shape_refused == !$past(shape_legal(shape_written)));
+
+  run_shape_write_refused_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      write_valid && addr == RegShape + RegAddrWidth'(1) && cfg_q.run |=>
+      events_o.refused_write && !events_o.shape_refused && $stable(cfg_o.shape));
+
+  // one refused_write pulse per write, so a write with several causes counts once
+  refusal_counted_once :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      events_o.refused_write |-> $past(write_valid));
 
   dead_mask_write_counted :
   assert property (@(posedge clk_i) disable iff (!rst_n)

@@ -16,6 +16,7 @@ module tb_dense;
     bit check_values;
     bit suspect;
     bit scorer_upset;
+    int width;
     int latents[NumLatents];
     longint esum_raw;
     int esum_shift;
@@ -45,6 +46,11 @@ module tb_dense;
   int unsigned latents_inside = 0;
   int unsigned anomaly_seen[4] = '{default: 0};
   int unsigned wide_scores = 0;
+  int unsigned width_slots[LatentWidth+1] = '{default: 0};
+  int unsigned width_high[LatentWidth+1] = '{default: 0};
+  int unsigned width_low[LatentWidth+1] = '{default: 0};
+  int unsigned width_over_high[LatentWidth+1] = '{default: 0};
+  int unsigned width_over_low[LatentWidth+1] = '{default: 0};
 
   always #1 clk = ~clk;
 
@@ -136,6 +142,7 @@ module tb_dense;
   int shape_stride = 2;
   int shape_filters = NumFilters;
   int shape_latents = NumLatents;
+  int shape_width = LatentWidth;
 
   // dense input n = 16g + 4q + p carries a convolution output in use
   function automatic bit input_carried(input int n);
@@ -181,6 +188,14 @@ module tb_dense;
     idle(2);
   endtask
 
+  // latent width W, stored in LATENT_BITS as 6 - W
+  task automatic set_width(input int width);
+    shape_width = width;
+    @(negedge clk);
+    cfg.shape.latent_bits = LatentBitsWidth'(LatentWidth - width);
+    idle(2);
+  endtask
+
   // reference arithmetic
   function automatic longint round_shift(input longint value, input int shift);
     if (shift == 0) return value;
@@ -193,15 +208,29 @@ module tb_dense;
     return int'(value);
   endfunction
 
-  function automatic int latent_model(input int k, input frame_t h, input int shift);
+  // signed range of a W-bit latent
+  function automatic int latent_high(input int width);
+    return (1 << (width - 1)) - 1;
+  endfunction
+
+  function automatic int latent_low(input int width);
+    return -(1 << (width - 1));
+  endfunction
+
+  // latent before its saturation
+  function automatic longint latent_rounded(input int k, input frame_t h, input int shift);
     longint sum;
-    if (k >= shape_latents) return 0;
     sum = dense_bias[k];
     for (int n = 0; n < DenseInputs; n++) sum += longint'(dense_weight[k][n]) * longint'(h[n]);
     if (sum >= (64'sd1 <<< (DenseAccWidth - 1)) || sum < -(64'sd1 <<< (DenseAccWidth - 1))) begin
       $fatal(1, "model: dense sum %0d does not fit the accumulator", sum);
     end
-    return saturate(round_shift(sum, shift), -32, 31);
+    return round_shift(sum, shift);
+  endfunction
+
+  function automatic int latent_model(input int k, input frame_t h, input int shift);
+    if (k >= shape_latents) return 0;
+    return saturate(latent_rounded(k, h, shift), latent_low(shape_width), latent_high(shape_width));
   endfunction
 
   function automatic bit any_bad(input int unsigned base, input int unsigned count);
@@ -328,7 +357,15 @@ module tb_dense;
     item.check_values = (upset == UpsetNone);
     item.suspect = dense_words_bad() || (suspect_row >= 0) || (upset == UpsetDense);
     item.scorer_upset = (upset == UpsetScorer);
+    item.width = shape_width;
     for (int k = 0; k < NumLatents; k++) item.latents[k] = latent_model(k, h, cfg.dense_shift);
+    width_slots[shape_width]++;
+    for (int k = 0; k < shape_latents; k++) begin
+      longint rounded;
+      rounded = latent_rounded(k, h, cfg.dense_shift);
+      if (rounded > latent_high(shape_width)) width_over_high[shape_width]++;
+      if (rounded < latent_low(shape_width)) width_over_low[shape_width]++;
+    end
     item.esum_raw = longint'($urandom_range(32'h3FFFFF));
     if ($urandom_range(3) == 0) item.esum_raw = 64'h3FFFFF;
     item.esum_shift = cfg.esum_shift;
@@ -406,16 +443,18 @@ module tb_dense;
               "slot %0d dense suspect %0b, expected %0b", item.id, latents_suspect, item.suspect));
         if (item.check_values) begin
           for (int k = 0; k < NumLatents; k++) begin
-            if (item.latents[k] == 31) latents_high++;
-            else if (item.latents[k] == -32) latents_low++;
-            else latents_inside++;
+            if (item.width == LatentWidth && item.latents[k] == 31) latents_high++;
+            else if (item.width == LatentWidth && item.latents[k] == -32) latents_low++;
+            else if (item.width == LatentWidth) latents_inside++;
+            if (item.latents[k] == latent_high(item.width)) width_high[item.width]++;
+            if (item.latents[k] == latent_low(item.width)) width_low[item.width]++;
             check(int'($signed(latents[k])) == item.latents[k], $sformatf(
                   "slot %0d latent %0d is %0d, expected %0d",
                   item.id,
                   k,
-                  $signed(
+                  int'($signed(
                       latents[k]
-                  ),
+                  )),
                   item.latents[k]
                   ));
           end
@@ -1000,6 +1039,104 @@ module tb_dense;
     end
     expect_no_hits("datapath upsets");
 
+    // latent widths from 6 down to 2 bits, saturated at both signs by the accumulator's
+    // extremes
+    load_dense(FillSplit);
+    for (int width = LatentWidth; width >= LatentBitsMin; width--) begin
+      set_width(width);
+      for (int shift = 0; shift < 32; shift++) begin
+        cfg.dense_shift = ShiftWidth'(shift);
+        send_slot(constant_frame(255));
+        send_slot(random_frame());
+        drain();
+      end
+    end
+
+    // Bias alone at each width: the bounds, one past them, halves that round onto a bound
+    // or past it, and the carry of a round-up from the maximum. Every latent takes each
+    // case in turn.
+    load_dense(FillRandom);
+    for (int width = LatentWidth; width >= LatentBitsMin; width--) begin
+      int high;
+      int low;
+      int shifts[5] = '{0, 1, 2, 4, 9};
+      set_width(width);
+      high = latent_high(width);
+      low  = latent_low(width);
+      foreach (shifts[i]) begin
+        int unit;
+        int half;
+        int values[NumLatents];
+        unit = 1 << shifts[i];
+        half = unit / 2;
+        values = '{
+            high * unit,
+            (high + 1) * unit,
+            low * unit,
+            (low - 1) * unit,
+            high * unit + half,
+            high * unit + half - 1,
+            (high - 1) * unit + half,
+            low * unit - half,
+            low * unit - half - 1,
+            (low + 1) * unit - half,
+            -half,
+            -half - 1,
+            (high + 2) * unit,
+            (low - 2) * unit,
+            32767,
+            -32768
+        };
+        for (int k = 0; k < NumLatents; k++) set_dense_bias(k, values[(k+3*i)%NumLatents]);
+        cfg.dense_shift = ShiftWidth'(shifts[i]);
+        send_slot(constant_frame(0));
+        drain();
+      end
+
+      // random slots around the range
+      for (int k = 0; k < NumLatents; k++) set_dense_bias(k, $urandom_range(65535) - 32768);
+      for (int shift = 8; shift <= 16; shift++) begin
+        cfg.dense_shift = ShiftWidth'(shift);
+        send_slot(random_frame());
+        send_slot(random_frame(), -1, 1);
+        drain();
+      end
+    end
+
+    // LATENT_BITS and LATENTS written j cycles after a slot's last row. Both reach the
+    // latents through the slices' shape copies, so both take effect up to j = 3.
+    for (int i = 0; i < NumLatents; i++) set_inv_var(i, 0);
+    for (int i = 0; i < NumLatents; i++) set_dense_bias(i, (i % 2 == 0) ? 20 * 16 : -20 * 16);
+    cfg.dense_shift = 4;
+    for (int field = 0; field < 2; field++) begin
+      for (int j = 1; j <= 6; j++) begin
+        set_width(LatentWidth);
+        set_shape(2, NumFilters, NumLatents);
+        send_slot(constant_frame(0));
+        if (j <= 3) begin
+          if (field == 0) shape_width = LatentBitsMin;
+          else shape_latents = 1;
+          for (int k = 0; k < NumLatents; k++) begin
+            dense_queue[dense_queue.size()-1].latents[k] = latent_model(k, constant_frame(0), 4);
+          end
+        end
+        for (int c = 1; c <= j; c++) begin
+          @(negedge clk);
+          row_valid   = 1'b0;
+          row_suspect = 1'b0;
+          if (c == j && field == 0) cfg.shape.latent_bits = LatentBitsMaxCode;
+          if (c == j && field == 1) cfg.shape.latents = '0;
+        end
+        shape_width   = (field == 0) ? LatentBitsMin : LatentWidth;
+        shape_latents = (field == 1) ? 1 : NumLatents;
+        drain();
+      end
+    end
+    set_width(LatentWidth);
+    set_shape(2, NumFilters, NumLatents);
+    load_dense(FillRandom);
+    load_scorer();
+
     // layer shapes: four filters at stride 2 and two at stride 1, with 1, 8 and 16 latents,
     // then a few more
     begin
@@ -1064,6 +1201,22 @@ module tb_dense;
           "upsets in read words %0d, in unread words %0d", read_upsets, unread_upsets));
     check(select_flags == 6 && select_silent == 9, $sformatf(
           "select copies flagged %0d, silent %0d", select_flags, select_silent));
+    for (int width = LatentBitsMin; width <= LatentWidth; width++) begin
+      check(
+          width_over_high[width] >= 20 && width_over_low[width] >= 20 &&
+              width_high[width] >= 40 && width_low[width] >= 40,
+          $sformatf(
+          "width %0d: %0d above and %0d below the range, %0d at the top, %0d at the bottom",
+          width,
+          width_over_high[width],
+          width_over_low[width],
+          width_high[width],
+          width_low[width]
+          ));
+      $display("width %0d: slots %0d, above %0d, below %0d, at the top %0d, at the bottom %0d",
+               width, width_slots[width], width_over_high[width], width_over_low[width],
+               width_high[width], width_low[width]);
+    end
     $display("shapes: slots %0d, exact scores %0d, upsets in read words %0d, in unread words %0d",
              shape_slots, exact_scores, read_upsets, unread_upsets);
     check(wide_scores >= 8, $sformatf("%0d scores above 16 bits between the thresholds", wide_scores

@@ -33,6 +33,7 @@ module tb_encoder;
     longint score;
     int act[NumChannels];
     int shape;
+    int width;
   } expect_t;
 
   // what the decoder stand-in answers for a slot
@@ -115,10 +116,11 @@ module tb_encoder;
   longint threshold[NumThresholds];
 
   // Layer shape of the reference, kept apart from cfg: stride 2 or 1, filters F and
-  // latents K in use, and the index of the shape in the test's list.
+  // latents K in use, latent width W, and the index of the shape in the test's list.
   int shape_stride = 2;
   int shape_filters = NumFilters;
   int shape_latents = NumLatents;
+  int shape_width = LatentWidth;
   int shape_index = -1;
 
   function automatic longint round_shift(input longint value, input int shift);
@@ -140,6 +142,7 @@ module tb_encoder;
     longint act[NumChannels];
     longint h[DenseInputs];
     longint score;
+    longint latent_limit;
 
     energy_sum = 0;
     for (int c = 0; c < NumChannels; c++) begin
@@ -197,6 +200,8 @@ module tb_encoder;
       end
     end
 
+    // signed W-bit range of the latents
+    latent_limit = 64'sd1 <<< (shape_width - 1);
     score = 0;
     for (int k = 0; k < NumLatents; k++) begin
       longint z;
@@ -204,11 +209,13 @@ module tb_encoder;
       for (int n = 0; n < DenseInputs; n++) z += dense_weight[k][n] * h[n];
       result.latents[k] = 0;
       if (k < shape_latents) begin
-        result.latents[k] = int'(clamp(round_shift(z, cfg.dense_shift), -32, 31));
+        result.latents[k] =
+            int'(clamp(round_shift(z, cfg.dense_shift), -latent_limit, latent_limit - 1));
         score += inv_var[k] * (result.latents[k] - mean[k]) * (result.latents[k] - mean[k]);
       end
     end
     result.shape = shape_index;
+    result.width = shape_width;
     for (int t = 0; t < NumThresholds; t++) result.anomaly[t] = score > threshold[t];
     result.score = score;
     result.esum = int'(clamp(energy_sum >> cfg.esum_shift, 0, 1023));
@@ -387,6 +394,8 @@ module tb_encoder;
   int unsigned modes_compared[int];
   int unsigned tmr_upsets = 0;
   int unsigned shape_compared[int];
+  int unsigned narrow_high = 0;
+  int unsigned narrow_low = 0;
   int unsigned hits_before_shapes = 0;
 
   // one slot of input words, with the framing faults the grid must catch
@@ -508,6 +517,12 @@ module tb_encoder;
           for (int k = 0; k < NumLatents; k++) begin
             logic signed [LatentWidth-1:0] latent;
             latent = trig_req.latents[LatentWidth*k+:LatentWidth];
+            if (item.width < LatentWidth && item.latents[k] == (1 << (item.width - 1)) - 1) begin
+              narrow_high++;
+            end
+            if (item.width < LatentWidth && item.latents[k] == -(1 << (item.width - 1))) begin
+              narrow_low++;
+            end
             check(int'(latent) == item.latents[k], $sformatf(
                   "slot %0d latent %0d is %0d, expected %0d", item.slot, k, latent, item.latents[k]
                   ));
@@ -738,18 +753,20 @@ module tb_encoder;
 
     // Layer shapes, each set with the run flag low for one cycle between two slots: four
     // filters at stride 2 and two at stride 1, with 1, 8 and 16 latents, then one filter at
-    // stride 1. Parity upsets go into words that the shape does not read and into one that
-    // it reads.
+    // stride 1, then latents of 3 and 2 bits. Parity upsets go into words that the shape
+    // does not read and into one that it reads.
     begin
-      int shapes[8][3] = '{
-          '{2, 4, 1},
-          '{2, 4, 8},
-          '{2, 4, 16},
-          '{1, 2, 1},
-          '{1, 2, 8},
-          '{1, 2, 16},
-          '{1, 1, 4},
-          '{2, 8, 16}
+      int shapes[10][4] = '{
+          '{2, 4, 1, 6},
+          '{2, 4, 8, 6},
+          '{2, 4, 16, 6},
+          '{1, 2, 1, 6},
+          '{1, 2, 8, 6},
+          '{1, 2, 16, 6},
+          '{1, 1, 4, 6},
+          '{2, 8, 16, 6},
+          '{2, 8, 16, 3},
+          '{1, 2, 10, 2}
       };
       int unsigned unread_words[$];
       hits_before_shapes = hits_of_bad_word;
@@ -758,10 +775,12 @@ module tb_encoder;
         shape_stride = shapes[i][0];
         shape_filters = shapes[i][1];
         shape_latents = shapes[i][2];
+        shape_width = shapes[i][3];
         shape_index = i;
         cfg.shape.conv_stride = (shape_stride == 2);
         cfg.shape.conv_filters = FilterCountWidth'(shape_filters - 1);
         cfg.shape.latents = LatentCountWidth'(shape_latents - 1);
+        cfg.shape.latent_bits = LatentBitsWidth'(LatentWidth - shape_width);
         cfg.shape.dec_filters = FilterCountWidth'($urandom);
         fork
           begin
@@ -875,13 +894,16 @@ module tb_encoder;
     check(hits_of_other_words == 0, $sformatf("%0d reports of good words", hits_of_other_words));
     check(tmr_upsets == 9, $sformatf("%0d copy upsets made", tmr_upsets));
     check(hits_of_bad_word > hits_before_shapes, "no report of the read word at stride 1");
-    check(shape_compared.num() == 8, $sformatf(
+    check(narrow_high >= 20 && narrow_low >= 20, $sformatf(
+          "narrow latents at the top %0d, at the bottom %0d", narrow_high, narrow_low));
+    check(shape_compared.num() == 10, $sformatf(
           "frames compared in %0d shapes", shape_compared.num()));
     foreach (shape_compared[i]) begin
       check(shape_compared[i] >= 8, $sformatf(
             "%0d frames compared in shape %0d", shape_compared[i], i));
     end
     $display("lock in cycle %0d", lock_cycle);
+    $display("narrow latents at the top %0d, at the bottom %0d", narrow_high, narrow_low);
     foreach (shape_compared[i]) $display("shape %0d: %0d frames compared", i, shape_compared[i]);
     $display("requests %0d, frames compared %0d, suspect %0d, checks %0d, errors %0d", requests,
              present_checked, suspect_seen, checks, errors);

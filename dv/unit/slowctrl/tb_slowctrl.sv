@@ -27,7 +27,7 @@ module tb_slowctrl;
       anomaly_mode: '0,
       dec_dense_shift: 5'd6,
       dec_conv_shift: 5'd8,
-      shape: 11'h7FF,
+      shape: 15'h07FF,
       dead_mask: '0
   };
   localparam int unsigned Rates[3] = '{100, 400, 1000};
@@ -313,7 +313,7 @@ module tb_slowctrl;
     logic [3:0] anomaly_mode;
     logic [4:0] dec_dense_shift;
     logic [4:0] dec_conv_shift;
-    logic [10:0] shape;
+    logic [14:0] shape;
     logic [63:0] dead_mask;
     logic [12:0] param_addr;
     logic [15:0] readback;
@@ -347,7 +347,7 @@ module tb_slowctrl;
     model.anomaly_mode = 0;
     model.dec_dense_shift = 6;
     model.dec_conv_shift = 8;
-    model.shape = 11'h7FF;
+    model.shape = 15'h07FF;
     model.dead_mask = '0;
     model.param_addr = 0;
     model.readback = 0;
@@ -371,9 +371,28 @@ module tb_slowctrl;
     if (shape) model.sticky[17] = 1'b1;
   endfunction
 
-  // stride 1 (bit 3 clear) runs one or two convolution filters only
-  function automatic bit model_shape_allowed(input logic [10:0] shape);
-    return shape[3] || shape[2:0] <= 3'd1;
+  // Stride 1 (bit 3 clear) runs one or two convolution filters only, LATENT_BITS (bits
+  // 13:11) holds 6 - W for W = 6 to 2, and the latents in use must fit the latent field of
+  // the link in bit 14. The most latents per width are those of the specification's table
+  // rather than a product of K and W. Bit 15 is ignored.
+  function automatic bit model_shape_allowed(input logic [15:0] shape);
+    int unsigned width;
+    int unsigned latents;
+    int unsigned most;
+    if (!shape[3] && shape[2:0] > 3'd1) return 0;
+    if (shape[13:11] > 3'd4) return 0;
+    width = 6 - int'(shape[13:11]);
+    latents = int'(shape[7:4]) + 1;
+    if (!shape[14]) most = 16;
+    else
+      case (width)
+        6: most = 5;
+        5: most = 6;
+        4: most = 8;
+        3: most = 10;
+        default: most = 16;
+      endcase
+    return latents <= most;
   endfunction
 
   // encoder words at 0 to 2372, decoder words at 4096 to 6348
@@ -450,7 +469,7 @@ module tb_slowctrl;
     end
     case (addr)
       8'h00: value = 8'hB2;
-      8'h01: value = 8'h04;
+      8'h01: value = 8'h05;
       8'h02: value = {7'b0, model.run_request};
       8'h03:
       value = {
@@ -518,8 +537,8 @@ module tb_slowctrl;
       end
       8'h53: begin
         if (model.run) model_refuse(0);
-        else if (!model_shape_allowed({data[2:0], model.staging})) model_refuse(0, 1);
-        else model.shape = {data[2:0], model.staging};
+        else if (!model_shape_allowed({data, model.staging})) model_refuse(0, 1);
+        else model.shape = {data[6:0], model.staging};
       end
       8'h54, 8'h55, 8'h56, 8'h57, 8'h58, 8'h59, 8'h5A, 8'h5B: begin
         if (model.run) model_refuse(0);
@@ -1069,27 +1088,51 @@ module tb_slowctrl;
     dec_store_bad_addr = 12'(DecParamWords - 1);
     reg_read(8'h4E, 6);
 
-    // SHAPE: legal shapes are taken and read back, stride 1 with three to eight filters is
-    // refused in every state, and any write in the run state is refused as a setting
+    // SHAPE: legal shapes are taken and read back with bit 15 at 0, a shape the arrays or
+    // the trigger frame cannot carry is refused as a whole and counted once, and any write
+    // in the run state is refused as a setting
     $display("test: layer shape");
     begin
-      logic [10:0] legal[6];
+      logic [15:0] legal[14];
+      logic [15:0] written;
       logic [7:0] high_byte;
       int unsigned refused_before;
-      legal = '{11'h7FF, 11'h000, 11'h001, 11'h00F, 11'h2A9, 11'h5FB};
+
+      // values of the previous register map keep their meaning, bit 15 is ignored
+      legal = '{
+          16'h07FF,
+          16'h0000,
+          16'h0001,
+          16'h000F,
+          16'h02A9,
+          16'h05FB,
+          16'h0371,
+          16'h07F1,
+          16'h057B,
+          16'h4F1F,
+          16'h26FA,
+          16'h4431,
+          16'h1B5C,
+          16'h24A8
+      };
       foreach (legal[i]) begin
+        written = legal[i];
+        written[15] = 1'($urandom);
+        check(model_shape_allowed(written), $sformatf("model refuses SHAPE %04h", written));
         refused_before = counters[CntRefusedWrites];
-        high_byte = {5'b10101, legal[i][10:8]};
-        reg_write(8'h52, {legal[i][7:0], high_byte});
-        check(cfg.shape == legal[i], $sformatf("SHAPE %03h not taken, holds %03h", legal[i],
-                                               cfg.shape));
+        reg_write(8'h52, {written[7:0], written[15:8]});
+        check(cfg.shape == legal[i][14:0], $sformatf("SHAPE %04h not taken, holds %04h", written,
+                                                     cfg.shape));
+        check(cfg.shape.link_half == legal[i][14] && cfg.shape.latent_bits == legal[i][13:11],
+              $sformatf("SHAPE %04h: LINK_HALF %0b, LATENT_BITS %0d", written,
+                        cfg.shape.link_half, cfg.shape.latent_bits));
         check(counters[CntRefusedWrites] == refused_before, "legal SHAPE counted as refused");
         reg_read(8'h52, 2);
       end
       reg_write(8'h52, {8'h5A});
-      check(cfg.shape == legal[5], "SHAPE changed by its low byte");
+      check(cfg.shape == legal[13][14:0], "SHAPE changed by its low byte");
       reg_write(8'h53, {8'h03});
-      check(cfg.shape == 11'h35A, "SHAPE not committed with its high byte");
+      check(cfg.shape == 15'h035A, "SHAPE not committed with its high byte");
       reg_write(8'h07, {8'h03});
       for (int filters = 3; filters <= 8; filters++) begin
         logic [10:0] value;
@@ -1097,7 +1140,7 @@ module tb_slowctrl;
         refused_before = counters[CntRefusedWrites];
         high_byte = {5'b00000, value[10:8]};
         reg_write(8'h52, {value[7:0], high_byte});
-        check(cfg.shape == 11'h35A, $sformatf("stride 1 with %0d filters taken", filters));
+        check(cfg.shape == 15'h035A, $sformatf("stride 1 with %0d filters taken", filters));
         check(counters[CntRefusedWrites] == refused_before + 1, $sformatf(
               "stride 1 with %0d filters: REFUSED_WRITES %0d, expected %0d", filters,
               counters[CntRefusedWrites], refused_before + 1));
@@ -1110,6 +1153,91 @@ module tb_slowctrl;
         reg_read(8'h52, 2);
       end
 
+      // trigger formats at the edges of each latent field, with one more latent refused
+      begin
+        typedef struct {
+          logic [15:0] value;
+          bit taken;
+          string name;
+        } shape_case_t;
+        shape_case_t cases[$];
+        cases = '{
+            '{16'h60F9, 1'b1, "16 latents of 2 bits, half link"},
+            '{16'h4049, 1'b1, "5 latents of 6 bits, half link"},
+            '{16'h4059, 1'b0, "6 latents of 6 bits, half link"},
+            '{16'h4859, 1'b1, "6 latents of 5 bits, half link"},
+            '{16'h4869, 1'b0, "7 latents of 5 bits, half link"},
+            '{16'h5079, 1'b1, "8 latents of 4 bits, half link"},
+            '{16'h5089, 1'b0, "9 latents of 4 bits, half link"},
+            '{16'h5899, 1'b1, "10 latents of 3 bits, half link"},
+            '{16'h58A9, 1'b0, "11 latents of 3 bits, half link"},
+            '{16'h00F9, 1'b1, "16 latents of 6 bits, full link"},
+            '{16'h08F9, 1'b1, "16 latents of 5 bits, full link"},
+            '{16'h10F9, 1'b1, "16 latents of 4 bits, full link"},
+            '{16'h18F9, 1'b1, "16 latents of 3 bits, full link"},
+            '{16'h20F9, 1'b1, "16 latents of 2 bits, full link"},
+            '{16'h2809, 1'b0, "LATENT_BITS 5, one latent, full link"},
+            '{16'h3009, 1'b0, "LATENT_BITS 6, one latent, full link"},
+            '{16'h3809, 1'b0, "LATENT_BITS 7, one latent, full link"},
+            '{16'h6809, 1'b0, "LATENT_BITS 5, one latent, half link"},
+            '{16'h7009, 1'b0, "LATENT_BITS 6, one latent, half link"},
+            '{16'h7809, 1'b0, "LATENT_BITS 7, one latent, half link"},
+            '{16'hFC1B, 1'b0, "bits 15:11 all set"},
+            '{16'h2F03, 1'b0, "LATENT_BITS 5 and stride 1 with four filters"},
+            '{16'h40F7, 1'b0, "16 latents of 6 bits on the half link, stride 1 with 8 filters"},
+            '{16'hFFFF, 1'b0, "every bit set"}
+        };
+        reg_write(8'h05, {8'h04});
+        reg_write(8'h07, {8'h02});
+        foreach (cases[i]) begin
+          logic [14:0] held;
+          held = cfg.shape;
+          check(model_shape_allowed(cases[i].value) == cases[i].taken,
+                $sformatf("model disagrees on %s", cases[i].name));
+          refused_before = counters[CntRefusedWrites];
+          reg_write(8'h52, {cases[i].value[7:0], cases[i].value[15:8]});
+          if (cases[i].taken) begin
+            check(cfg.shape == cases[i].value[14:0], $sformatf("%s not taken", cases[i].name));
+            check(counters[CntRefusedWrites] == refused_before && !sticky[StickyRefused] &&
+                    !sticky[StickyShapeRefused], $sformatf("%s refused", cases[i].name));
+          end else begin
+            check(cfg.shape == held, $sformatf("%s taken", cases[i].name));
+            check(counters[CntRefusedWrites] == refused_before + 1, $sformatf(
+                  "%s: REFUSED_WRITES %0d, expected %0d", cases[i].name,
+                  counters[CntRefusedWrites], refused_before + 1));
+            check(sticky[StickyRefused] && sticky[StickyShapeRefused], $sformatf(
+                  "%s: REFUSED %0b, SHAPE_REFUSED %0b", cases[i].name, sticky[StickyRefused],
+                  sticky[StickyShapeRefused]));
+          end
+          reg_read(8'h52, 2);
+          reg_read(8'h04, 4);
+          reg_write(8'h05, {8'h04});
+          reg_write(8'h07, {8'h02});
+        end
+      end
+
+      // random values against the model, read back every time
+      for (int i = 0; i < 200; i++) begin
+        logic [14:0] held;
+        bit taken;
+        written = 16'($urandom);
+        held = cfg.shape;
+        taken = model_shape_allowed(written);
+        refused_before = counters[CntRefusedWrites];
+        reg_write(8'h52, {written[7:0], written[15:8]});
+        check(cfg.shape == (taken ? written[14:0] : held), $sformatf(
+              "SHAPE %04h: holds %04h, taken expected %0b", written, cfg.shape, taken));
+        check(counters[CntRefusedWrites] == refused_before + (taken ? 0 : 1), $sformatf(
+              "SHAPE %04h: REFUSED_WRITES %0d, expected %0d", written,
+              counters[CntRefusedWrites], refused_before + (taken ? 0 : 1)));
+        reg_read(8'h52, 2);
+      end
+      reg_read(8'h04, 4);
+      reg_write(8'h05, {8'h04});
+      reg_write(8'h07, {8'h02});
+      reg_write(8'h52, {8'h5A, 8'h03});
+      check(cfg.shape == 15'h035A, "SHAPE not written back to 035A");
+
       // the run state refuses every SHAPE write and flags REFUSED alone
       reg_write(8'h04, {8'hFF, 8'hFF, 8'h00, 8'h03});
       reg_write(8'h02, {8'h01});
@@ -1119,10 +1247,12 @@ module tb_slowctrl;
       reg_write(8'h52, {8'hFF, 8'h07});
       reg_write(8'h52, {8'h24, 8'h01});
       reg_write(8'h53, {8'h02});
-      check(cfg.shape == 11'h35A, "SHAPE written in the run state");
-      check(counters[CntRefusedWrites] == refused_before + 3, $sformatf(
+      reg_write(8'h52, {8'h1B, 8'hFC});
+      reg_write(8'h52, {8'hF9, 8'h60});
+      check(cfg.shape == 15'h035A, "SHAPE written in the run state");
+      check(counters[CntRefusedWrites] == refused_before + 5, $sformatf(
             "SHAPE in the run state: REFUSED_WRITES %0d, expected %0d",
-            counters[CntRefusedWrites], refused_before + 3));
+            counters[CntRefusedWrites], refused_before + 5));
       check(sticky[StickyRefused] && !sticky[StickyShapeRefused],
             "SHAPE in the run state: REFUSED alone expected");
       reg_read(8'h04, 4);
