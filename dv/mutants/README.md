@@ -39,6 +39,7 @@ of one change. A file that the revision does not hold counts as added whole.
 | M55, M56 | 7 | two datapath rows in place of M34 and M44 (`draw 2 7 datapath` with the files and revision of seed 6) |
 | M57, M58 | 8 | two datapath rows in place of M20 and M27 (`draw 2 8 datapath`) |
 | M59 to M66 | 9 | lines added by the dead-channel mask (`draw 8 9` with `DRAW_SINCE=2a12dc9`). `DRAW_CONTROL` names `bz_capture.sv`, whose side-band, parity stage ties, quarter and suspect logic are control logic, and the register file. `DRAW_DATAPATH` names `bz_capture_lane.sv` and `bz_capture_mask.sv`. The package and `bz_conv.sv`, which the change also touched, hold no candidate line. No row fell in the register file |
+| M67 to M74 | 10 | lines added by the latent widths (`draw 8 10` with `DRAW_SINCE=eea14e0`). `DRAW_CONTROL` names the register file and `bz_trig_framer.sv`, whose format copy, width select and training step are control logic, and `DRAW_DATAPATH` names `bz_dense_latent.sv` and `bz_prbs7.sv`. No row fell in the register file |
 
 ## Rows that leave the table
 
