@@ -11,6 +11,13 @@ as one 64-bit number in 16 hex digits, bit c for channel c (so channel 63 is the
 of the first digit). The expected files of a mask set hold one line per frame and mask,
 mask by mask in the order of MASKS. A settings file without a dead_mask line means a mask
 of 0.
+
+The format sets run narrower latents and the half link. Their settings files add
+latent_bits (the width W in bits, 2 to 6) and link_half (0 or 1). The trigger frame of
+every expected file is written as its four link words, word 0 first, in 32 hex digits:
+the 128-bit frame on the full link, and on the half link the 64-bit frame in bits 15:0 of
+each 32-bit word with bits 31:16 at 0. The accuracy sets hold only words and settings for
+scripts/onnx_accuracy.py, with DENSE_SHIFT picked on its frames.
 """
 
 import argparse
@@ -77,6 +84,37 @@ MASK_SETS = {
 MASK_MODES = (0b0100, 0b0001)
 MASK_FRAMES = 120
 
+# Format sets: latent width W in bits and the link, with a shape and a mode of their own.
+# DENSE_SHIFT is the smallest that saturates at most FORMAT_SATURATED of the latents in use,
+# and some of them saturate at each sign.
+FORMAT_SETS = {
+    "full_w4k16": {"stride": 2, "filters": 8, "latents": 16, "dec_filters": 5,
+                   "latent_bits": 4, "link_half": 0, "mode": 0b0110},
+    "half_w2k16": {"stride": 2, "filters": 4, "latents": 16, "dec_filters": 8,
+                   "latent_bits": 2, "link_half": 1, "mode": 0b1001},
+    "half_w6k5m": {"stride": 1, "filters": 2, "latents": 5, "dec_filters": 4,
+                   "latent_bits": 6, "link_half": 1, "mode": 0b0111,
+                   "mask": MASKS["corners"] + MASKS["isolated"]},
+    "half_w4k8": {"stride": 2, "filters": 8, "latents": 8, "dec_filters": 8,
+                  "latent_bits": 4, "link_half": 1, "mode": 0b1101},
+    "half_w3k10": {"stride": 1, "filters": 1, "latents": 10, "dec_filters": 2,
+                   "latent_bits": 3, "link_half": 1, "mode": 0b0101},
+    "half_w5k6": {"stride": 2, "filters": 6, "latents": 6, "dec_filters": 7,
+                  "latent_bits": 5, "link_half": 1, "mode": 0b1011},
+}
+FORMAT_FRAMES = 160
+FORMAT_SATURATED = 0.05
+
+# accuracy sets for scripts/onnx_accuracy.py on the half link, stride 2 with eight filters
+ACCURACY_SETS = {
+    "acc_half_w2k16": {"stride": 2, "filters": 8, "latents": 16, "dec_filters": 8,
+                       "latent_bits": 2, "link_half": 1},
+    "acc_half_w4k8": {"stride": 2, "filters": 8, "latents": 8, "dec_filters": 8,
+                      "latent_bits": 4, "link_half": 1},
+}
+ACCURACY_FRAMES = 10000
+ACCURACY_SEED = 4099
+
 
 def rshift_round(value, shift):
     value = np.asarray(value, dtype=np.int64)
@@ -90,10 +128,22 @@ def as_signed(words, bits):
     return np.where(words >= 1 << (bits - 1), words - (1 << bits), words)
 
 
+def latent_range(shape):
+    """Signed range of a latent of the shape's width W."""
+    width = shape.get("latent_bits", 6)
+    return -(1 << (width - 1)), (1 << (width - 1)) - 1
+
+
 def shape_value(shape):
-    """SHAPE register value of a shape given as counts."""
-    return ((shape["dec_filters"] - 1) << 8 | (shape["latents"] - 1) << 4
+    """SHAPE register value of a shape given as counts, LATENT_BITS stored as 6 - W."""
+    return (shape.get("link_half", 0) << 14 | (6 - shape.get("latent_bits", 6)) << 11
+            | (shape["dec_filters"] - 1) << 8 | (shape["latents"] - 1) << 4
             | (shape["stride"] == 2) << 3 | (shape["filters"] - 1))
+
+
+def format_name(shape):
+    link = "half" if shape.get("link_half", 0) else "full"
+    return f"{shape['latents']} latents of {shape.get('latent_bits', 6)} bits on the {link} link"
 
 
 def dense_table(shape):
@@ -228,12 +278,13 @@ def encode(samples, words, shifts, shape=RESET_SHAPE, mask=0):
     z = h @ p["dw"].T + p["db"]
     z[:, latents:] = 0
     assert np.all(np.abs(z) < 1 << 24)
-    latent = np.clip(rshift_round(z, shifts["dense"]), -32, 31)
+    rounded = rshift_round(z, shifts["dense"])
+    latent = np.clip(rounded, *latent_range(shape))
     score = ((latent - p["mean"]) ** 2 * p["iv"])[:, :latents].sum(axis=1)
     anomaly = (score[:, None] > p["thr"][None, :]).astype(np.int64)
     return {"raw": raw, "act": act, "live_act": live_act, "neighbor_sum": neighbor_sum,
-            "energy": e, "h": h, "latent": latent, "score": score, "anomaly": anomaly,
-            "esum_raw": esum_raw, "esum": esum}
+            "energy": e, "h": h, "rounded": rounded, "latent": latent, "score": score,
+            "anomaly": anomaly, "esum_raw": esum_raw, "esum": esum}
 
 
 def unpack_decoder(words):
@@ -417,14 +468,26 @@ def crc8(bits):
     return crc
 
 
-def data_frame(tag, anomaly, latent, esum):
-    frame = 0b10 << 126 | (tag & 0xFF) << 118
-    frame |= (int(anomaly[0]) | int(anomaly[1]) << 1) << 116
-    for k in range(16):
-        frame |= (int(latent[k]) & 0x3F) << (20 + 6 * k)
+def data_frame(tag, anomaly, latent, esum, shape=RESET_SHAPE):
+    """Data frame as its four link words in one 128-bit number, word 0 on top.
+
+    Latent k < K goes in as its low W bits at bit 20 + W k. The half link's 64-bit frame
+    has the same fields with the tag at 61:54, and word q carries its bits 63-16q:48-16q
+    in bits 15:0.
+    """
+    width = shape.get("latent_bits", 6)
+    half = shape.get("link_half", 0)
+    size = 64 if half else 128
+    frame = 0b10 << (size - 2) | (tag & 0xFF) << (size - 10)
+    frame |= (int(anomaly[0]) | int(anomaly[1]) << 1) << (size - 12)
+    for k in range(shape["latents"]):
+        frame |= (int(latent[k]) & ((1 << width) - 1)) << (20 + width * k)
     frame |= int(esum) << 10
-    bits = [(frame >> i) & 1 for i in range(127, 7, -1)]
-    return frame | crc8(bits)
+    bits = [(frame >> i) & 1 for i in range(size - 1, 7, -1)]
+    frame |= crc8(bits)
+    if not half:
+        return frame
+    return sum(((frame >> (48 - 16 * q)) & 0xFFFF) << (96 - 32 * q) for q in range(4))
 
 
 def to_fe_words(frame):
@@ -783,6 +846,154 @@ def write_mask_set(out, name, shape, seed, index):
     return shifts, masks, results, decoded
 
 
+def pick_dense_shift(samples, words, shifts, shape):
+    """Smallest DENSE_SHIFT that saturates at most FORMAT_SATURATED of the latents in use,
+    lowered until latents saturate at both signs."""
+    low, high = latent_range(shape)
+    latents = shape["latents"]
+
+    def saturated(dense):
+        rounded = encode(samples, words, dict(shifts, dense=dense), shape)["rounded"][:, :latents]
+        return rounded < low, rounded > high
+
+    dense = next(d for d in range(25) if np.mean(np.logical_or(*saturated(d))) <= FORMAT_SATURATED)
+    while dense > 0 and not all(side.any() for side in saturated(dense)):
+        dense -= 1
+    below, above = saturated(dense)
+    assert below.any() and above.any(), f"{format_name(shape)}: no shift saturates both signs"
+    return dense
+
+
+def draw_format_means(rng, words, shape):
+    """MEAN inside the W-bit range for the latents in use, 0 above."""
+    low, high = latent_range(shape)
+    words[MEAN:MEAN + 16] = 0
+    words[MEAN:MEAN + shape["latents"]] = rng.integers(low, high + 1, shape["latents"]) & 0xFFFF
+
+
+def write_settings(path, note, shifts, shape, lines):
+    with open(path, "w") as f:
+        f.write(HEADER + "\n")
+        f.write(f"# SHAPE {shape_value(shape):#06x}, {note}\n")
+        for key in ("act", "conv", "dense", "esum"):
+            f.write(f"{key}_shift {shifts[key]}\n")
+        for key in ("dec_dense", "dec_conv"):
+            if key in shifts:
+                f.write(f"{key}_shift {shifts[key]}\n")
+        f.write(f"conv_stride {shape['stride']}\nconv_filters {shape['filters']}\n")
+        f.write(f"latents {shape['latents']}\ndec_filters {shape['dec_filters']}\n")
+        f.write(f"latent_bits {shape['latent_bits']}\nlink_half {shape['link_half']}\n")
+        f.writelines(f"{line}\n" for line in lines)
+
+
+def write_format_set(out, name, spec, seed, index):
+    """Words, frames, settings and NumPy results of one format set, the trigger frames as
+    link words of the set's format."""
+    shape = {key: spec[key] for key in ("stride", "filters", "latents", "dec_filters",
+                                        "latent_bits", "link_half")}
+    mask = mask_value(spec["mask"]) if "mask" in spec else 0
+    rng = np.random.default_rng([seed, 30 + index])
+    samples = mask_frames(rng, FORMAT_FRAMES) if mask else shape_frames(rng, FORMAT_FRAMES)
+    words = draw_shape_params(rng, shape)
+    draw_format_means(rng, words, shape)
+    shifts = pick_shifts(samples, words, dict(shape, latent_bits=6))
+    shifts["dense"] = pick_dense_shift(samples, words, shifts, shape)
+    energy = encode(samples, words, shifts, shape, mask)["esum_raw"]
+    shifts["esum"] = next(k for k in range(16) if np.mean(energy >> k > 1023) <= 0.1)
+    score = encode(samples, words, shifts, shape, mask)["score"]
+    set_thresholds(words, [int(np.percentile(score, 50)), int(np.percentile(score, 80))])
+    result = encode(samples, words, shifts, shape, mask)
+
+    _, dec_read = words_read(shape)
+    dec_words = draw_decoder(rng)
+    dec_words[~dec_read] = 0
+    err = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)["err"]
+    set_rthr(dec_words, [int(np.percentile(err, 40)), int(np.percentile(err, 75))])
+    dec = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)
+
+    with open(out / f"params_{name}.hex", "w") as f:
+        f.write(HEADER + "\n")
+        f.writelines(f"{int(w):04x}\n" for w in words)
+    write_dec_words(out / f"dec_params_{name}.hex", dec_words,
+                    f"decoder words of format set {name}, 0 where the shape does not read")
+    write_frames(out / f"frames_{name}.hex", samples)
+    lines = [f"anomaly_mode {spec['mode']}"]
+    if mask:
+        lines.append(f"dead_mask {mask:016x}")
+    lines.append(f"frames {FORMAT_FRAMES}")
+    note = format_name(shape)
+    if mask:
+        note += f", channels {' '.join(str(c) for c in np.flatnonzero(mask_channels(mask)))} masked"
+    write_settings(out / f"settings_{name}.txt", note, dict(shifts, **DEC_SHIFTS), shape, lines)
+    with open(out / f"expected_{name}.txt", "w") as f:
+        f.write(HEADER + "\n")
+        f.write("# latent 0-15, score, distance bits, esum raw, esum, frame with tag = index "
+                "and the distance bits as four link words\n")
+        for n in range(FORMAT_FRAMES):
+            anomaly = result["anomaly"][n]
+            fields = [str(v) for v in result["latent"][n]]
+            fields += [str(result["score"][n]), f"{anomaly[1]}{anomaly[0]}",
+                       str(result["esum_raw"][n]), str(result["esum"][n])]
+            frame = data_frame(n, anomaly, result["latent"][n], result["esum"][n], shape)
+            fields.append(f"{frame:032x}")
+            f.write(" ".join(fields) + "\n")
+    with open(out / f"expected_dec_{name}.txt", "w") as f:
+        f.write(HEADER + "\n")
+        f.write("# x' of channels 0-63, err, distance bits, reconstruction bits, anomaly bits with "
+                "ANOMALY_MODE fields 0, 1, 2 and 3 (bit 1 then bit 0)\n")
+        modes = anomaly_modes(result["anomaly"], dec["recon"])
+        for n in range(FORMAT_FRAMES):
+            fields = [str(v) for v in dec["grid"][n]] + [str(dec["err"][n])]
+            for bits in [result["anomaly"], dec["recon"]] + modes:
+                fields.append(f"{bits[n][1]}{bits[n][0]}")
+            f.write(" ".join(fields) + "\n")
+    return shape, shifts, result, dec
+
+
+def accuracy_frames():
+    """Frames of scripts/onnx_accuracy.py: showers and noise in a random order."""
+    rng = np.random.default_rng(ACCURACY_SEED)
+    count = ACCURACY_FRAMES
+    parts = [shower(rng, count * 8 // 10),
+             np.clip(np.round(rng.normal(45, 12, (count - count * 8 // 10, 64))), 0, 4095)]
+    frames = np.concatenate(parts).astype(np.int64)
+    return frames[rng.permutation(count)]
+
+
+def write_accuracy_set(out, name, shape, seed, index, frames):
+    """Words and settings of an accuracy set, shifts picked on the accuracy frames."""
+    rng = np.random.default_rng([seed, 40 + index])
+    words = draw_params(rng)
+    enc_read, _ = words_read(shape)
+    words[~enc_read] = 0
+    draw_format_means(rng, words, shape)
+    shifts = pick_shifts(frames, words, dict(shape, latent_bits=6))
+    shifts["dense"] = pick_dense_shift(frames, words, shifts, shape)
+    score = encode(frames, words, shifts, shape)["score"]
+    set_thresholds(words, [int(np.percentile(score, 50)), int(np.percentile(score, 85))])
+    with open(out / f"params_{name}.hex", "w") as f:
+        f.write(HEADER + "\n")
+        f.writelines(f"{int(w):04x}\n" for w in words)
+    write_settings(out / f"settings_{name}.txt", format_name(shape), shifts, shape,
+                   [f"frames {ACCURACY_FRAMES}"])
+    return shifts, encode(frames, words, shifts, shape)
+
+
+def format_report(name, shape, shifts, result, dec=None):
+    low, high = latent_range(shape)
+    rounded = result["rounded"][:, :shape["latents"]]
+    latent = result["latent"][:, :shape["latents"]]
+    values = np.bincount(latent.reshape(-1) - low, minlength=high - low + 1)
+    line = (f"format {name} (SHAPE {shape_value(shape):#06x}, {format_name(shape)}): "
+            f"shifts {shifts}, saturated below {np.mean(rounded < low):.3f} "
+            f"and above {np.mean(rounded > high):.3f}, latents {low} to {high} "
+            f"met {values.tolist()}, anomaly rates {result['anomaly'].mean(axis=0)}")
+    if dec is not None:
+        line += (f", err {dec['err'].min()} to {dec['err'].max()}, "
+                 f"reconstruction rates {dec['recon'].mean(axis=0)}")
+    print(line)
+
+
 def mask_report(name, shifts, masks, results, decoded):
     """Counts of live neighbors and remainders of S div n met, checked to cover each case
     (for n = 2 and 4 the half that rounds up is one of them)."""
@@ -818,6 +1029,12 @@ def main():
                      for index, (name, spec) in enumerate(SHAPE_SETS.items())}
     mask_results = {name: write_mask_set(pathlib.Path(args.out), name, shape, args.seed, index)
                     for index, (name, shape) in enumerate(MASK_SETS.items())}
+    format_results = {name: write_format_set(pathlib.Path(args.out), name, spec, args.seed, index)
+                      for index, (name, spec) in enumerate(FORMAT_SETS.items())}
+    frames = accuracy_frames()
+    accuracy_results = {name: write_accuracy_set(pathlib.Path(args.out), name, shape, args.seed,
+                                                 index, frames)
+                        for index, (name, shape) in enumerate(ACCURACY_SETS.items())}
     latent = result["latent"]
     print(f"shifts {shifts}")
     print(f"latents at the rails {np.mean(np.abs(latent) >= 31):.3f}, "
@@ -840,6 +1057,10 @@ def main():
               f"reconstruction rates {dec['recon'].mean(axis=0)}")
     for name, outcome in mask_results.items():
         mask_report(name, *outcome)
+    for name, outcome in format_results.items():
+        format_report(name, *outcome)
+    for name, (shifts, result) in accuracy_results.items():
+        format_report(name, ACCURACY_SETS[name], shifts, result)
 
 
 if __name__ == "__main__":

@@ -11,6 +11,11 @@ and latents, and its dense weights taken from the words in the index order of th
 shape. The float decoder is fed the latents of the block in the reset shape, and the
 rebuilt grids and err must equal the NumPy integer decoder exactly.
 
+The half-link lines take the accuracy sets of gen_cases.py, whose latents are W bits wide
+and whose DENSE_SHIFT was picked on these frames. Their float encoder clamps to the signed
+W-bit range as the block saturates to it. On every line each latent of the block must
+equal the NumPy integer encoder.
+
 The latents are also checked with a dead-channel mask in use (ACCURACY_MASKS, a mask set
 of gen_cases.py with the settings of one of its masks). Its float encoder computes the
 live channels as usual and takes the masked channels' activations from the NumPy integer
@@ -29,8 +34,7 @@ from onnx import TensorProto, helper, numpy_helper
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import gen_cases  # noqa: E402
 
-FRAMES = 10000
-SEED = 4099
+FRAMES = gen_cases.ACCURACY_FRAMES
 REQUIRED_SHARE = 0.99
 FRAME_FILE = "accuracy_frames.hex"
 LATENT_FILE = "accuracy_latents.txt"
@@ -38,7 +42,7 @@ DECODER_FILE = "accuracy_decoder.txt"
 CASES = pathlib.Path(__file__).resolve().parent.parent / "dv" / "tests" / "cases"
 
 # shape sets of gen_cases.py whose latents test_accuracy writes to accuracy_latents_<name>.txt
-ACCURACY_SHAPES = ("s1f2k16", "s2f4k8")
+ACCURACY_SHAPES = ("s1f2k16", "s2f4k8") + tuple(gen_cases.ACCURACY_SETS)
 
 # mask set and mask whose latents test_accuracy writes to accuracy_latents_<set>_<mask>.txt
 ACCURACY_MASKS = (("mask", "random"),)
@@ -68,7 +72,7 @@ def read_cases(name="", mask_name=""):
                 shape["stride"] = int(value)
             elif key == "conv_filters":
                 shape["filters"] = int(value)
-            elif key in ("latents", "dec_filters"):
+            elif key in ("latents", "dec_filters", "latent_bits", "link_half"):
                 shape[key] = int(value)
             else:
                 shifts[key.replace("_shift", "")] = int(value)
@@ -121,6 +125,7 @@ def float_network(words, shifts, shape=gen_cases.RESET_SHAPE, mask=0):
     p = gen_cases.unpack(words)
     f32 = np.float32
     filters = shape["filters"]
+    z_min, z_max = gen_cases.latent_range(shape)
     dense_weights, dense_bias = dense_matrix(p, shape)
     if shape["stride"] == 2:
         conv_args = {"strides": [2, 2], "pads": [1, 1, 1, 1]}
@@ -138,7 +143,7 @@ def float_network(words, shifts, shape=gen_cases.RESET_SHAPE, mask=0):
         const("conv_scale", 1.0 / 2.0 ** shifts["conv"]),
         const("dw", dense_weights), const("db", dense_bias),
         const("dense_scale", 1.0 / 2.0 ** shifts["dense"]),
-        const("z_min", -32.0), const("z_max", 31.0),
+        const("z_min", float(z_min)), const("z_max", float(z_max)),
         numpy_helper.from_array(np.array([-1, 1, 8, 8], dtype=np.int64), "grid_shape"),
     ]
     nodes = [
@@ -280,11 +285,7 @@ def check_decoder(directory, frames, words, shifts, rtl_latent, activations):
 
 
 def accuracy_frames():
-    rng = np.random.default_rng(SEED)
-    parts = [gen_cases.shower(rng, FRAMES * 8 // 10),
-             np.clip(np.round(rng.normal(45, 12, (FRAMES - FRAMES * 8 // 10, 64))), 0, 4095)]
-    frames = np.concatenate(parts).astype(np.int64)
-    return frames[rng.permutation(FRAMES)]
+    return gen_cases.accuracy_frames()
 
 
 def generate(directory):
@@ -298,8 +299,11 @@ def generate(directory):
 
 
 def shape_name(shape):
-    return (f"stride {shape['stride']}, {shape['filters']} filters, {shape['latents']} latents "
-            f"(SHAPE {gen_cases.shape_value(shape):#06x})")
+    name = f"stride {shape['stride']}, {shape['filters']} filters, {shape['latents']} latents"
+    if "latent_bits" in shape:
+        name += (f" of {shape['latent_bits']} bits on the "
+                 f"{'half' if shape.get('link_half', 0) else 'full'} link")
+    return f"{name} (SHAPE {gen_cases.shape_value(shape):#06x})"
 
 
 def check_latents(directory, frames, name, mask_name=""):
@@ -334,15 +338,24 @@ def check_latents(directory, frames, name, mask_name=""):
     within = np.abs(rtl[:, :used] - reference[:, :used]) <= 1.0
     share = within.mean()
     integer_share = (np.abs(integer[:, :used] - reference[:, :used]) <= 1.0).mean()
-    exact = (rtl == integer).mean()
+    exact = rtl == integer
+    low, high = gen_cases.latent_range(shape)
+    rounded = encoded["rounded"][:, :used]
     print(f"{title}: RTL latents within 1 LSB of the float encoder: {share:.4%} "
           f"of {within.size} latents ({FRAMES} frames)")
     print(f"  NumPy integer latents within 1 LSB of the float encoder: {integer_share:.4%}, "
-          f"RTL latents equal to the NumPy integer encoder: {exact:.4%}, "
-          f"largest difference {np.abs(rtl[:, :used] - reference[:, :used]).max():.3f} LSB")
+          f"RTL latents equal to the NumPy integer encoder: {exact.mean():.4%}, "
+          f"largest difference {np.abs(rtl[:, :used] - reference[:, :used]).max():.3f} LSB, "
+          f"DENSE_SHIFT {shifts['dense']}, range {low} to {high}, saturated below "
+          f"{np.mean(rounded < low):.2%} and above {np.mean(rounded > high):.2%}")
     status = 0
     if share < REQUIRED_SHARE:
         print(f"FAIL: {title}: {share:.4%} below {REQUIRED_SHARE:.0%}")
+        status = 1
+    if not exact.all():
+        frame = int(np.flatnonzero(~exact.all(axis=1))[0])
+        print(f"FAIL: {title}: {(~exact).sum()} latents differ from the NumPy integer encoder, "
+              f"first in frame {frame}")
         status = 1
     if used < 16 and np.any(rtl[:, used:] != 0):
         print(f"FAIL: {title}: {np.count_nonzero(rtl[:, used:])} latents from K on "
