@@ -540,11 +540,11 @@ module tb_conv;
     begin
       bz_shape_t shapes[5];
       shapes = '{
-          '{dec_filters: '1, latents: '1, conv_stride: 1'b0, conv_filters: 3'd0},
-          '{dec_filters: '1, latents: '1, conv_stride: 1'b0, conv_filters: 3'd1},
-          '{dec_filters: '1, latents: '1, conv_stride: 1'b1, conv_filters: 3'd0},
-          '{dec_filters: '1, latents: '1, conv_stride: 1'b1, conv_filters: 3'd3},
-          '{dec_filters: '1, latents: '1, conv_stride: 1'b1, conv_filters: 3'd7}
+          '{link_half: 1'b0, latent_bits: '0, dec_filters: '1, latents: '1, conv_stride: 1'b0, conv_filters: 3'd0},
+          '{link_half: 1'b0, latent_bits: '0, dec_filters: '1, latents: '1, conv_stride: 1'b0, conv_filters: 3'd1},
+          '{link_half: 1'b0, latent_bits: '0, dec_filters: '1, latents: '1, conv_stride: 1'b1, conv_filters: 3'd0},
+          '{link_half: 1'b0, latent_bits: '0, dec_filters: '1, latents: '1, conv_stride: 1'b1, conv_filters: 3'd3},
+          '{link_half: 1'b0, latent_bits: '0, dec_filters: '1, latents: '1, conv_stride: 1'b1, conv_filters: 3'd7}
       };
       foreach (shapes[n]) begin
         drive_shape = shapes[n];
@@ -570,9 +570,9 @@ module tb_conv;
       bz_shape_t one;
       bz_shape_t two;
       bz_shape_t four;
-      one = '{dec_filters: '1, latents: '1, conv_stride: 1'b0, conv_filters: 3'd0};
-      two = '{dec_filters: '1, latents: '1, conv_stride: 1'b0, conv_filters: 3'd1};
-      four = '{dec_filters: '1, latents: '1, conv_stride: 1'b1, conv_filters: 3'd3};
+      one = '{link_half: 1'b0, latent_bits: '0, dec_filters: '1, latents: '1, conv_stride: 1'b0, conv_filters: 3'd0};
+      two = '{link_half: 1'b0, latent_bits: '0, dec_filters: '1, latents: '1, conv_stride: 1'b0, conv_filters: 3'd1};
+      four = '{link_half: 1'b0, latent_bits: '0, dec_filters: '1, latents: '1, conv_stride: 1'b1, conv_filters: 3'd3};
       cases = '{
           '{one, ParamConvWeightBase + 5, 1'b1},
           '{one, ParamConvBiasBase + 0, 1'b1},
@@ -629,7 +629,7 @@ module tb_conv;
     // register upsets at the reset shape and at stride 1
     for (int i = 0; i < 24; i++) begin
       if (i == 16) begin
-        drive_shape = '{dec_filters: '1, latents: '1, conv_stride: 1'b0, conv_filters: 3'd1};
+        drive_shape = '{link_half: 1'b0, latent_bits: '0, dec_filters: '1, latents: '1, conv_stride: 1'b0, conv_filters: 3'd1};
         settle();
       end
       fork
