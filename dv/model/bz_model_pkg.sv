@@ -17,6 +17,9 @@ package bz_model_pkg;
   typedef ro_word_t ro_word_queue_t[$];
   typedef logic [7:0] bz_byte_queue_t[$];
 
+  // register map version the model expects
+  localparam bit [7:0] ModelVersion = 8'h05;
+
   typedef enum int {
     FcGood,
     FcSingle,
@@ -98,6 +101,47 @@ package bz_model_pkg;
     shape.latents = LatentCountWidth'(latents - 1);
     shape.dec_filters = FilterCountWidth'(dec_filters - 1);
     return shape;
+  endfunction
+
+  // trigger format of a SHAPE value, and its latent width and field
+  function automatic bz_trig_format_t shape_format(bz_shape_t shape);
+    bz_trig_format_t format;
+    format.link_half = shape.link_half;
+    format.latent_bits = shape.latent_bits;
+    return format;
+  endfunction
+
+  function automatic int format_width(bz_trig_format_t format);
+    return 6 - int'(format.latent_bits);
+  endfunction
+
+  function automatic int format_field_bits(bz_trig_format_t format);
+    return format.link_half ? 32 : 96;
+  endfunction
+
+  // SHAPE as written with a latent width in bits and the link width
+  function automatic bz_shape_t make_format_shape(int stride, int filters, int latents,
+                                                  int dec_filters, int width, bit half);
+    bz_shape_t shape = make_shape(stride, filters, latents, dec_filters);
+    shape.latent_bits = 3'(6 - width);
+    shape.link_half = half;
+    return shape;
+  endfunction
+
+  // refusal rule of a SHAPE write in the configuration state, bit 15 ignored
+  function automatic bit model_shape_accepted(bit [15:0] value);
+    int latents = int'(value[7:4]) + 1;
+    int code = int'(value[13:11]);
+    int field = value[14] ? 32 : 96;
+    if (value[3] == 1'b0 && value[2:0] > 3'd1) return 1'b0;
+    if (code > 4) return 1'b0;
+    return latents * (6 - code) <= field;
+  endfunction
+
+  // signed W-bit saturation, the result sign-extended
+  function automatic longint saturate_latent(longint value, int width);
+    longint high = (longint'(1) << (width - 1)) - 1;
+    return clamp(value, -high - 1, high);
   endfunction
 
   // dense input n = 16g + 4q + p carries a convolution output in use
@@ -660,6 +704,8 @@ package bz_model_pkg;
     return cases.size();
   endfunction
 
+  typedef class bz_trig_builder;
+
   // every intermediate value of one encoded frame
   class bz_enc_result;
     longint d[NumChannels];
@@ -700,6 +746,11 @@ package bz_model_pkg;
       for (int k = 0; k < NumLatents; k++) bits[6*k+:6] = 6'(latent[k]);
       return bits;
     endfunction
+
+    // latent field of a frame in the given format, at bit 0
+    function bit [95:0] latent_field(bz_trig_format_t format, int count = NumLatents);
+      return bz_trig_builder::pack_latents(latent, count, format);
+    endfunction
   endclass
 
   // filter and window centre (grid row and column) of dense input n in use; stride 2 pads
@@ -727,6 +778,7 @@ package bz_model_pkg;
       int act_shift = int'(cfg.act_shift);
       int conv_shift = int'(cfg.conv_shift);
       int dense_shift = int'(cfg.dense_shift);
+      int latent_width = format_width(shape_format(cfg.shape));
 
       // capture
       res.esum_raw = 0;
@@ -808,7 +860,7 @@ package bz_model_pkg;
         if (z >= (longint'(1) << (DenseAccWidth - 1)) || z < -(longint'(1) << (DenseAccWidth - 1)))
           $error("dense sum %0d out of range", z);
         res.dense_sum[k] = z;
-        res.latent[k] = clamp(round_shift(z, dense_shift), -32, 31);
+        res.latent[k] = saturate_latent(round_shift(z, dense_shift), latent_width);
       end
 
       // scorer over the latents in use
@@ -923,6 +975,17 @@ package bz_model_pkg;
       return crc;
     endfunction
 
+    // crc-8 over bits 63:8 of a half-link frame
+    static function bit [7:0] crc8_half(trig_frame_t frame);
+      bit [7:0] crc = Crc8Init;
+      for (int i = 63; i >= 8; i--) crc = crc8_bit(crc, frame[i]);
+      return crc;
+    endfunction
+
+    static function bit [7:0] crc8_in(trig_frame_t frame, bit half);
+      return half ? crc8_half(frame) : crc8_frame(frame);
+    endfunction
+
     static function bit [7:0] crc8_bit(bit [7:0] crc, bit data);
       bit feedback = crc[7] ^ data;
       crc = crc << 1;
@@ -975,13 +1038,23 @@ package bz_model_pkg;
 
     // 96 bits, the first in bit 95
     function bit [95:0] next_payload();
-      bit [95:0] payload;
-      for (int i = 95; i >= 0; i--) begin
+      return next_bits(96);
+    endfunction
+
+    // the next count bits, the first in bit count-1 and 0 above
+    function bit [95:0] next_bits(int count);
+      bit [95:0] payload = '0;
+      for (int i = count - 1; i >= 0; i--) begin
         bit b = state[6] ^ state[5];
         payload[i] = b;
         state = {state[5:0], b};
       end
       return payload;
+    endfunction
+
+    // payload of one PRBS frame in the given format
+    function bit [95:0] next_frame_payload(bz_trig_format_t format);
+      return next_bits(format_field_bits(format));
     endfunction
   endclass
 
@@ -1022,6 +1095,89 @@ package bz_model_pkg;
     // word q of a frame on the link, word 0 is bits 127:96
     static function bit [31:0] word(trig_frame_t frame, int q);
       return frame[127-32*q-:32];
+    endfunction
+
+    // Frames in either format. A half-link frame sits in bits 63:0 with bits 127:64 at 0,
+    // and its fields start at the same bits counted from 63.
+
+    // latents k < count as their low W bits from bit W*k, 0 above, the field at bit 0
+    static function bit [95:0] pack_latents(longint latent[NumLatents], int count,
+                                            bz_trig_format_t format);
+      bit [95:0] field = '0;
+      int width = format_width(format);
+      int limit = format_field_bits(format);
+      for (int k = 0; k < count && k < NumLatents; k++) begin
+        for (int b = 0; b < width; b++) begin
+          if (width * k + b < limit) field[width*k+b] = latent[k][b];
+        end
+      end
+      return field;
+    endfunction
+
+    static function trig_frame_t data_frame_in(bz_trig_format_t format, bit [7:0] tag,
+                                               bit [1:0] anomaly, bit [95:0] field,
+                                               bit [9:0] esum, bit suspect, bit throttle);
+      trig_frame_t frame;
+      if (!format.link_half) return data_frame(tag, anomaly, field, esum, suspect, throttle);
+      frame = '0;
+      frame[63:62] = TrigHeaderData;
+      frame[61:54] = tag;
+      frame[53:52] = anomaly;
+      frame[51:20] = field[31:0];
+      frame[19:10] = esum;
+      frame[9] = suspect;
+      frame[8] = throttle;
+      frame[7:0] = bz_model_crc::crc8_half(frame);
+      return frame;
+    endfunction
+
+    static function trig_frame_t control_frame_in(bz_trig_format_t format, bit [7:0] tag,
+                                                  ctrl_type_e kind, bit [95:0] payload,
+                                                  bit throttle);
+      trig_frame_t frame;
+      if (!format.link_half) return control_frame(tag, kind, payload, throttle);
+      frame = '0;
+      frame[63:62] = TrigHeaderControl;
+      frame[61:54] = tag;
+      frame[53:52] = kind;
+      frame[51:20] = payload[31:0];
+      frame[8] = throttle;
+      frame[7:0] = bz_model_crc::crc8_half(frame);
+      return frame;
+    endfunction
+
+    static function bit [95:0] align_payload(bz_trig_format_t format);
+      return format.link_half ? 96'(32'hBCBC_BCBC) : AlignPayload;
+    endfunction
+
+    // header of a frame of either width
+    static function bit [1:0] header_in(trig_frame_t frame, bit half);
+      return half ? frame[63:62] : frame[127:126];
+    endfunction
+
+    static function trig_frame_t with_throttle_in(trig_frame_t frame, bit half, bit throttle);
+      frame[8] = throttle;
+      frame[7:0] = bz_model_crc::crc8_in(frame, half);
+      return frame;
+    endfunction
+
+    static function trig_frame_t with_suspect_in(trig_frame_t frame, bit half, bit suspect);
+      frame[9] = suspect;
+      frame[7:0] = bz_model_crc::crc8_in(frame, half);
+      return frame;
+    endfunction
+
+    // link word q, on the half link 16 bits from bit 63 down with bits 31:16 at 0
+    static function bit [31:0] link_word(trig_frame_t frame, bit half, int q);
+      return half ? {16'd0, frame[63-16*q-:16]} : frame[127-32*q-:32];
+    endfunction
+
+    // bits of the latent field and the fields after it up to the energy sum
+    static function trig_frame_t data_mask(bit half);
+      trig_frame_t mask = '0;
+      if (half) mask[53:10] = '1;
+      else mask[117:10] = '1;
+      return mask;
     endfunction
   endclass
 
@@ -1079,6 +1235,16 @@ package bz_model_pkg;
     frame_vector_t raw;
     // frame with throttle 0, the final frame needs the occupancy of slot + 8
     trig_frame_t frame_no_throttle;
+    // format of the frame, and the other one it may take when SHAPE changed near cycle 29
+    bz_trig_format_t format;
+    bz_trig_format_t format_other;
+    bit format_open;
+    bit format_final;
+    int latent_count;
+    // PRBS generator before and after this frame, and the training it belongs to
+    bit [6:0] prbs_before;
+    bit [6:0] prbs_after;
+    int training_number;
   endclass
 
   // counter sticky flag of each event counter, -1 for none
@@ -1347,6 +1513,12 @@ package bz_model_pkg;
     // windows in which the state change cycle is not known exactly
     longint open_first[$];
     longint open_last[$];
+    // trigger format from the lock on, each change somewhere in [first, last]
+    bz_trig_format_t format_base;
+    bz_trig_format_t format_value[$];
+    longint format_first[$];
+    longint format_last[$];
+    int training_number;
 
     function new(bz_model_params parameters);
       params = parameters;
@@ -1377,6 +1549,143 @@ package bz_model_pkg;
       clear_events();
       readout.reset();
       prbs.restart();
+      format_base = TrigFormatReset;
+      format_value.delete();
+      format_first.delete();
+      format_last.delete();
+      training_number = 0;
+    endfunction
+
+    // The format changes to value in some cycle of [first, last], lock-relative; a last of
+    // FormatOpen leaves the window open until close_format(). Before lock the change holds
+    // from slot 0 on.
+    localparam longint FormatOpen = 64'sh7FFF_FFFF_FFFF_FFFF;
+
+    function void note_format(longint first, longint last, bz_trig_format_t value);
+      if (last < 0) begin
+        format_base = value;
+        return;
+      end
+      format_value.push_back(value);
+      format_first.push_back(first);
+      format_last.push_back(last);
+    endfunction
+
+    // the last window ends at last with the format that was in fact written; a window that
+    // changes nothing is dropped
+    function void close_format(longint last, bz_trig_format_t value);
+      bz_trig_format_t previous;
+      if (format_value.size() == 0) return;
+      previous = (format_value.size() > 1) ? format_value[$-1] : format_base;
+      if (value == previous) begin
+        void'(format_value.pop_back());
+        void'(format_first.pop_back());
+        void'(format_last.pop_back());
+        return;
+      end
+      format_value[$] = value;
+      format_last[$] = last;
+    endfunction
+
+    // format held by SHAPE in a lock-relative cycle; open when a change window covers it
+    function bz_trig_format_t format_at(longint cycle, output bit open,
+                                        output bz_trig_format_t other);
+      bz_trig_format_t value = format_base;
+      open = 1'b0;
+      other = format_base;
+      foreach (format_value[i]) begin
+        if (cycle < format_first[i]) break;
+        other = value;
+        value = format_value[i];
+        open = cycle <= format_last[i];
+      end
+      if (!open) other = value;
+      return value;
+    endfunction
+
+    // the framer samples its copy in cycle 30, which holds SHAPE of cycle 29
+    function longint format_cycle(longint slot_number);
+      return slot_cycle(slot_number, 0) + 29;
+    endfunction
+
+    function bz_trig_format_t slot_format(longint slot_number);
+      bit open;
+      bz_trig_format_t other;
+      return format_at(format_cycle(slot_number), open, other);
+    endfunction
+
+    function bit slot_format_open(longint slot_number);
+      bit open;
+      bz_trig_format_t other;
+      void'(format_at(format_cycle(slot_number), open, other));
+      return open;
+    endfunction
+
+    // frame of a slot from its contents, format and suspect flag, throttle 0
+    function void build_frame(bz_slot_out out);
+      bit [7:0] tag = out.crossing[7:0];
+      bz_prbs7 generator;
+      out.prbs_after = out.prbs_before;
+      if (out.in_training && out.training == CtrlAlign) begin
+        out.frame_no_throttle = bz_trig_builder::control_frame_in(
+            out.format, tag, CtrlAlign, bz_trig_builder::align_payload(out.format), 1'b0);
+      end else if (out.in_training) begin
+        generator = new();
+        generator.state = out.prbs_before;
+        out.frame_no_throttle = bz_trig_builder::control_frame_in(
+            out.format, tag, CtrlPrbs, generator.next_frame_payload(out.format), 1'b0);
+        out.prbs_after = generator.state;
+      end else if (out.present) begin
+        out.frame_no_throttle = bz_trig_builder::data_frame_in(
+            out.format,
+            tag,
+            out.enc.anomaly,
+            out.enc.latent_field(out.format, out.latent_count),
+            10'(out.enc.esum),
+            out.suspect,
+            1'b0
+        );
+      end else begin
+        out.frame_no_throttle = bz_trig_builder::control_frame_in(out.format, tag, CtrlIdle, '0,
+                                                                  1'b0);
+      end
+    endfunction
+
+    // A PRBS frame whose width changed moves the sequence of the frames after it in the
+    // same training, which are rebuilt up to the generator itself.
+    function void rebuild_from(longint slot_number);
+      bz_slot_out out = history[slot_number];
+      bit [6:0] state;
+      build_frame(out);
+      if (!(out.in_training && out.training == CtrlPrbs)) return;
+      state = out.prbs_after;
+      for (longint later = slot_number + 1; later < slot; later++) begin
+        if (!history.exists(later)) continue;
+        if (history[later].training_number != out.training_number) break;
+        if (!(history[later].in_training && history[later].training == CtrlPrbs)) continue;
+        history[later].prbs_before = state;
+        build_frame(history[later]);
+        state = history[later].prbs_after;
+      end
+      if (out.training_number == training_number) prbs.state = state;
+    endfunction
+
+    // the slot takes the format of its cycle 29 once that is known
+    function void resolve_format(longint slot_number);
+      bz_slot_out out;
+      bz_trig_format_t value;
+      bz_trig_format_t other;
+      bit open;
+      if (!history.exists(slot_number) || history[slot_number].format_final) return;
+      out = history[slot_number];
+      value = format_at(format_cycle(slot_number), open, other);
+      out.format_final = 1'b1;
+      out.format_open = open;
+      out.format_other = other;
+      if (value != out.format) begin
+        out.format = value;
+        rebuild_from(slot_number);
+      end
     endfunction
 
     // state change seen by the bench, in lock-relative cycles
@@ -1442,9 +1751,10 @@ package bz_model_pkg;
       out.raw_suspect = config_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 8);
       out.raw_suspect_open =
           open_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 8);
-      if (out.frame_no_throttle[127:126] == TrigHeaderData) begin
-        out.frame_no_throttle[9] = out.suspect;
-        out.frame_no_throttle = bz_trig_builder::with_throttle(out.frame_no_throttle, 1'b0);
+      resolve_format(slot_number);
+      if (!out.in_training && out.present) begin
+        out.frame_no_throttle = bz_trig_builder::with_suspect_in(
+            out.frame_no_throttle, out.format.link_half, out.suspect);
         if (out.suspect) count(CntSuspectFrames);
       end
     endfunction
@@ -1487,6 +1797,7 @@ package bz_model_pkg;
               count(CntLinkResets);
               training_left_align = int'(cfg.align_len);
               training_left_prbs  = int'(cfg.prbs_len);
+              training_number++;
               prbs.restart();
             end
             FcCalPulse: cal_pulse_cycles.push_back(slot_cycle(slot, 1));
@@ -1522,32 +1833,24 @@ package bz_model_pkg;
       out.suspect = config_during(slot_cycle(slot, 0), slot_cycle(slot, 3) + 30);
       out.raw_suspect = config_during(slot_cycle(slot, 0), slot_cycle(slot, 3) + 8);
 
-      // trigger frame
+      // trigger frame in the format known so far, settled once cycle 29 has passed
       out.in_training = 1'b0;
       if (training_left_align > 0) begin
         training_left_align--;
         out.in_training = 1'b1;
         out.training = CtrlAlign;
-        out.frame_no_throttle =
-            bz_trig_builder::control_frame(crossing[7:0], CtrlAlign, AlignPayload, 1'b0);
       end else if (training_left_prbs > 0) begin
         training_left_prbs--;
         out.in_training = 1'b1;
         out.training = CtrlPrbs;
-        out.frame_no_throttle =
-            bz_trig_builder::control_frame(crossing[7:0], CtrlPrbs, prbs.next_payload(), 1'b0);
-      end else if (out.present) begin
-        out.frame_no_throttle = bz_trig_builder::data_frame(
-            crossing[7:0],
-            out.enc.anomaly,
-            out.enc.latent_bits(),
-            10'(out.enc.esum),
-            out.suspect,
-            1'b0
-        );
-      end else begin
-        out.frame_no_throttle = bz_trig_builder::control_frame(crossing[7:0], CtrlIdle, '0, 1'b0);
       end
+      out.training_number = training_number;
+      out.latent_count = shape_latents(cfg.shape);
+      out.format = slot_format(slot);
+      out.format_other = out.format;
+      out.prbs_before = prbs.state;
+      build_frame(out);
+      prbs.state = out.prbs_after;
       if (out.in_training) count(CntTrainingFrames);
       history[slot] = out;
       finalize(slot - 9);
@@ -1570,9 +1873,40 @@ package bz_model_pkg;
       if (!history.exists(slot_number))
         $fatal(1, "model: slot %0d is not in the history", slot_number);
       finalize(slot_number);
-      return bz_trig_builder::with_throttle(
-          history[slot_number].frame_no_throttle, readout.throttle(slot_number)
+      resolve_format(slot_number);
+      return bz_trig_builder::with_throttle_in(
+          history[slot_number].frame_no_throttle,
+          history[slot_number].format.link_half,
+          readout.throttle(slot_number)
       );
+    endfunction
+
+    // expected frame in the link width the receiver saw, when the slot may take either
+    function trig_frame_t frame_in(longint slot_number, bit half);
+      bz_slot_out out;
+      bz_trig_format_t swap;
+      if (!history.exists(slot_number))
+        $fatal(1, "model: slot %0d is not in the history", slot_number);
+      finalize(slot_number);
+      resolve_format(slot_number);
+      out = history[slot_number];
+      if (out.format_open && out.format.link_half != half && out.format_other.link_half == half)
+          begin
+        swap = out.format;
+        out.format = out.format_other;
+        out.format_other = swap;
+        rebuild_from(slot_number);
+      end
+      return frame(slot_number);
+    endfunction
+
+    // link width the slot's frame takes, either width allowed when open
+    function bit width_allowed(longint slot_number, bit half);
+      bz_slot_out out;
+      if (!history.exists(slot_number)) return 1'b0;
+      resolve_format(slot_number);
+      out = history[slot_number];
+      return out.format.link_half == half || (out.format_open && out.format_other.link_half == half);
     endfunction
 
     function bit throttle_known(longint slot_number);
@@ -1652,9 +1986,9 @@ package bz_model_pkg;
       if (latency) sticky[StickyLatencyRefused] = 1'b1;
     endfunction
 
-    // SHAPE in the configuration state, refused as a whole past two filters at stride 1
+    // SHAPE in the configuration state, refused as a whole by the rule of the register map
     function void write_shape(bz_shape_t shape);
-      if (!shape_allowed(shape.conv_stride, shape.conv_filters)) begin
+      if (!model_shape_accepted(16'(shape))) begin
         refuse(1'b0);
         sticky[StickyShapeRefused] = 1'b1;
       end else begin
@@ -1835,7 +2169,7 @@ package bz_model_pkg;
       flags = flag_value();
       case (address)
         RegId: return IdValue;
-        RegVersion: return VersionValue;
+        RegVersion: return ModelVersion;
         RegCtrl: return {15'd0, run_request};
         RegStatus: return {8'd0, dec_swept, decoder_enabled(cfg), 4'd0, cfg.run, 1'b0};
         RegSticky0: return 16'(flags[7:0]);

@@ -46,7 +46,11 @@ typedef enum int {
   RefusedLoadAboveDecoder = 9,
   RefusedShapeFilters     = 10,
   RefusedShapeInRun       = 11,
-  RefusedDeadMaskInRun    = 12
+  RefusedDeadMaskInRun    = 12,
+  RefusedShapeHalfField   = 13,
+  RefusedShapeLatentBits5 = 14,
+  RefusedShapeLatentBits6 = 15,
+  RefusedShapeLatentBits7 = 16
 } refusal_e;
 
 // how the two scores of a frame came out, with both fields of ANOMALY_MODE in one mode
@@ -72,6 +76,15 @@ class bz_cover;
   bit energy_saturated;
   bit latent_at_max;
   bit latent_at_min;
+  // latent width of a data frame on each link, and the width of a latent found at either
+  // end of its range, 0 for none
+  int unsigned full_link_width;
+  int unsigned half_link_width;
+  int unsigned full_link_max;
+  int unsigned full_link_min;
+  int unsigned half_link_max;
+  int unsigned half_link_min;
+  int unsigned half_link_kind;
   bit anomaly_0;
   bit anomaly_1;
   int unsigned record_kind;
@@ -194,6 +207,52 @@ class bz_cover;
     latent_at_min: coverpoint latent_at_min {bins set = {1};}
     anomaly_0: coverpoint anomaly_0 {bins set = {1};}
     anomaly_1: coverpoint anomaly_1 {bins set = {1};}
+    full_link: coverpoint full_link_width {
+      bins width_2 = {2};
+      bins width_3 = {3};
+      bins width_4 = {4};
+      bins width_5 = {5};
+      bins width_6 = {6};
+    }
+    half_link: coverpoint half_link_width {
+      bins width_2 = {2};
+      bins width_3 = {3};
+      bins width_4 = {4};
+      bins width_5 = {5};
+      bins width_6 = {6};
+    }
+    full_link_latent_max: coverpoint full_link_max {
+      bins width_2 = {2};
+      bins width_3 = {3};
+      bins width_4 = {4};
+      bins width_5 = {5};
+      bins width_6 = {6};
+    }
+    full_link_latent_min: coverpoint full_link_min {
+      bins width_2 = {2};
+      bins width_3 = {3};
+      bins width_4 = {4};
+      bins width_5 = {5};
+      bins width_6 = {6};
+    }
+    half_link_latent_max: coverpoint half_link_max {
+      bins width_2 = {2};
+      bins width_3 = {3};
+      bins width_4 = {4};
+      bins width_5 = {5};
+      bins width_6 = {6};
+    }
+    half_link_latent_min: coverpoint half_link_min {
+      bins width_2 = {2};
+      bins width_3 = {3};
+      bins width_4 = {4};
+      bins width_5 = {5};
+      bins width_6 = {6};
+    }
+    half_link_kind: coverpoint half_link_kind {
+      bins alignment = {2};
+      bins prbs = {3};
+    }
   endgroup
 
   covergroup record;
@@ -288,6 +347,10 @@ class bz_cover;
       bins shape_filters = {RefusedShapeFilters};
       bins shape_in_run = {RefusedShapeInRun};
       bins dead_mask_in_run = {RefusedDeadMaskInRun};
+      bins shape_half_field = {RefusedShapeHalfField};
+      bins shape_latent_bits_5 = {RefusedShapeLatentBits5};
+      bins shape_latent_bits_6 = {RefusedShapeLatentBits6};
+      bins shape_latent_bits_7 = {RefusedShapeLatentBits7};
     }
   endgroup
 
@@ -454,21 +517,45 @@ class bz_cover;
 
   // links
 
-  function void trigger(input logic [127:0] frame);
-    frame_kind = (frame[127:126] == TrigHeaderData) ? 0 : 1 + int'(frame[117:116]);
-    suspect = frame[127:126] == TrigHeaderData && frame[9];
+  // A frame in the link width it was received in, a half frame in bits 63:0, with the
+  // latent width and count of its slot's format. A width of 0 stands for a slot whose
+  // format was open, so its latents are not classified.
+  function void trigger(input logic [127:0] frame, input bit half, input int width,
+                        input int latents);
+    int top;
+    bit data;
+    logic [5:0] field;
+    logic [5:0] largest;
+    logic [5:0] smallest;
+    top = half ? 63 : 127;
+    data = frame[top-:2] == TrigHeaderData;
+    frame_kind = data ? 0 : 1 + int'(frame[top-10-:2]);
+    suspect = data && frame[9];
     throttle = frame[8];
-    energy_saturated = frame[127:126] == TrigHeaderData && frame[19:10] == 10'h3FF;
+    energy_saturated = data && frame[19:10] == 10'h3FF;
+    anomaly_0 = data && frame[top-11];
+    anomaly_1 = data && frame[top-10];
+
+    // latents k < K at the ends of the signed W-bit range
     latent_at_max = 1'b0;
     latent_at_min = 1'b0;
-    if (frame[127:126] == TrigHeaderData) begin
-      for (int k = 0; k < NumLatents; k++) begin
-        if (frame[20+6*k+:6] == 6'sd31) latent_at_max = 1'b1;
-        if (frame[20+6*k+:6] == 6'b100000) latent_at_min = 1'b1;
+    if (data && width > 0) begin
+      largest = 6'((1 << (width - 1)) - 1);
+      smallest = 6'(1 << (width - 1));
+      for (int k = 0; k < latents && 20 + width * (k + 1) <= top - 11; k++) begin
+        field = 6'(frame >> (20 + width * k)) & 6'((1 << width) - 1);
+        if (field == largest) latent_at_max = 1'b1;
+        if (field == smallest) latent_at_min = 1'b1;
       end
     end
-    anomaly_0 = frame[127:126] == TrigHeaderData && frame[116];
-    anomaly_1 = frame[127:126] == TrigHeaderData && frame[117];
+
+    full_link_width = (data && !half) ? width : 0;
+    half_link_width = (data && half) ? width : 0;
+    full_link_max = (latent_at_max && !half) ? width : 0;
+    full_link_min = (latent_at_min && !half) ? width : 0;
+    half_link_max = (latent_at_max && half) ? width : 0;
+    half_link_min = (latent_at_min && half) ? width : 0;
+    half_link_kind = half ? frame_kind : 0;
     trigger_frame.sample();
   endfunction
 
@@ -536,6 +623,25 @@ class bz_cover;
     refused_write.sample();
   endfunction
 
+  // Every cause of a SHAPE write refused in the configuration state is sampled, although
+  // the block counts the write once. The full link's 96-bit field holds 16 latents of 6
+  // bits, so only the half link's field can be exceeded.
+  function void shape_refusals(input logic [15:0] value);
+    int code;
+    int latents;
+    code = int'(value[13:11]);
+    latents = int'(value[7:4]) + 1;
+    if (!shape_allowed(value[3], value[2:0])) refused(RefusedShapeFilters);
+    case (code)
+      5: refused(RefusedShapeLatentBits5);
+      6: refused(RefusedShapeLatentBits6);
+      7: refused(RefusedShapeLatentBits7);
+      default:
+      if (value[14] && latents * (LatentWidth - code) > TrigHalfLatentBits)
+        refused(RefusedShapeHalfField);
+    endcase
+  endfunction
+
   // an acknowledged write transfer, refusals judged with the state before it
   function void register_write_transfer(input logic [7:0] pointer, input logic [7:0] data[$]);
     logic [7:0] address;
@@ -570,7 +676,7 @@ class bz_cover;
           if (run) refused(RefusedDecSettingInRun);
           RegisterShape: begin
             if (run) refused(RefusedShapeInRun);
-            else if (!shape_allowed(low[3], low[2:0])) refused(RefusedShapeFilters);
+            else shape_refusals({data[i], low});
           end
           RegisterDeadMask: if (run) refused(RefusedDeadMaskInRun);
           RegisterParamAddr: param_address = int'({data[i][4:0], low});

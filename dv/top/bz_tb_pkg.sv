@@ -528,7 +528,10 @@ package bz_tb_pkg;
   // class members read through handles are reported unused by lint-only
   class bz_trig_frame;
     int           slot;
+    // a half-link frame in bits 63:0 with bits 127:64 at 0
     logic [127:0] bits;
+    logic [ 31:0] words   [4];
+    bit           half;
     bit           data;
     bit           suspect;
     bit           crc_ok;
@@ -540,15 +543,32 @@ package bz_tb_pkg;
     bit                   started;
     int                   words;
     int                   next_slot;
-    logic         [127:0] frame;
+    logic         [ 31:0] link_words[4];
     longint               word0_cycle;
     int unsigned          errors;
     int unsigned          frames;
     int unsigned          crc_failures;
+    // frames by width, training frames by width, and frames of no single width
+    int unsigned          full_frames;
+    int unsigned          half_frames;
+    int unsigned          align_frames_full;
+    int unsigned          align_frames_half;
+    int unsigned          prbs_frames_full;
+    int unsigned          prbs_frames_half;
+    int unsigned          mixed_frames;
+    int unsigned          upper_nonzero_frames;
+    int unsigned          undecodable_frames;
+    int unsigned          payload_errors;
+    // own PRBS-7 sequence, checked frame by frame
+    bz_prbs7              prbs;
+    bit                   prbs_running;
     bz_trig_frame         ready_frames[$];
     // upset campaigns judge crc failures in the environment
     bit                   crc_judged;
-    bz_cover              coverage;
+
+    function new();
+      prbs = new();
+    endfunction
 
     function void error(input string text, input longint cycle);
       errors++;
@@ -560,6 +580,117 @@ package bz_tb_pkg;
       started = 0;
       words = 0;
       next_slot = 0;
+      prbs_running = 0;
+    endfunction
+
+    function int unsigned training_frames(input bit half);
+      return half ? align_frames_half + prbs_frames_half : align_frames_full + prbs_frames_full;
+    endfunction
+
+    // A good frame of the given width: a known header and its crc-8.
+    function bit frame_good(input logic [127:0] frame, input bit half);
+      logic [1:0] header;
+      header = half ? frame[63:62] : frame[127:126];
+      if (header != TrigHeaderData && header != TrigHeaderControl) return 0;
+      return bz_model_crc::crc8_in(frame, half) == frame[7:0];
+    endfunction
+
+    // Training payloads against the receiver's own expectation. A PRBS payload continues
+    // the running sequence or starts it again from the seed, which a new training does.
+    function void check_payload(bz_trig_frame decoded, input longint cycle);
+      bz_trig_format_t format;
+      logic [95:0] payload;
+      logic [95:0] expected;
+      bz_prbs7 fresh;
+      int width;
+      format = TrigFormatReset;
+      format.link_half = decoded.half;
+      width = format_field_bits(format);
+      payload = decoded.half ? 96'(decoded.bits[51:20]) : decoded.bits[115:20];
+      case (decoded.half ? decoded.bits[53:52] : decoded.bits[117:116])
+        CtrlAlign: begin
+          if (decoded.half) align_frames_half++;
+          else align_frames_full++;
+          prbs_running = 0;
+          if (payload != bz_trig_builder::align_payload(format)) begin
+            payload_errors++;
+            error($sformatf("slot %0d alignment payload %h", decoded.slot, payload), cycle);
+          end
+        end
+        CtrlPrbs: begin
+          if (decoded.half) prbs_frames_half++;
+          else prbs_frames_full++;
+          fresh = new();
+          expected = fresh.next_bits(width);
+          if (prbs_running && payload == prbs.next_bits(width)) return;
+          if (payload == expected) begin
+            prbs.state = fresh.state;
+            prbs_running = 1;
+            return;
+          end
+          payload_errors++;
+          error($sformatf("slot %0d PRBS payload %h continues no PRBS-7 sequence", decoded.slot,
+                          payload), cycle);
+        end
+        CtrlIdle: begin
+          prbs_running = 0;
+          if (payload != 0) begin
+            payload_errors++;
+            error($sformatf("slot %0d idle payload %h", decoded.slot, payload), cycle);
+          end
+        end
+        default: begin
+          payload_errors++;
+          error($sformatf("slot %0d control frame of type 3", decoded.slot), cycle);
+        end
+      endcase
+    endfunction
+
+    // the four words of a slot, decoded on the full or the half link
+    function bz_trig_frame decode(input longint cycle);
+      bz_trig_frame decoded;
+      logic [127:0] full;
+      logic [127:0] half;
+      bit upper;
+      decoded = new();
+      decoded.slot = int'((word0_cycle - lock_cycle - 3 - longint'(TriggerLatency)) / 4);
+      full = {link_words[0], link_words[1], link_words[2], link_words[3]};
+      half = {64'd0, link_words[0][15:0], link_words[1][15:0], link_words[2][15:0],
+              link_words[3][15:0]};
+      foreach (link_words[q]) decoded.words[q] = link_words[q];
+      upper = 0;
+      for (int q = 1; q < 4; q++) if (link_words[q][31:16] != 0) upper = 1;
+
+      // a full frame carries its header in bits 31:30 of word 0, a half frame 0 there
+      decoded.half = (link_words[0][31:16] == 0);
+      decoded.bits = decoded.half ? half : full;
+      decoded.crc_ok = frame_good(decoded.bits, decoded.half);
+      if (decoded.half && upper) begin
+        upper_nonzero_frames++;
+        mixed_frames++;
+        decoded.crc_ok = 0;
+        crc_failures++;
+        undecodable_frames++;
+        if (!crc_judged)
+          error($sformatf("slot %0d half-link word with bits 31:16 set, words %h %h %h %h",
+                          decoded.slot, link_words[0], link_words[1], link_words[2],
+                          link_words[3]), cycle);
+      end else if (!decoded.crc_ok) begin
+        if (!decoded.half && frame_good(half, 1)) mixed_frames++;
+        crc_failures++;
+        undecodable_frames++;
+        if (!crc_judged)
+          error($sformatf("slot %0d decodes in neither format (crc-8 or header), words %h %h %h %h",
+                          decoded.slot, link_words[0], link_words[1], link_words[2],
+                          link_words[3]), cycle);
+      end
+      decoded.data = (bz_trig_builder::header_in(decoded.bits, decoded.half) == TrigHeaderData);
+      decoded.suspect = decoded.bits[9];
+      if (decoded.half) half_frames++;
+      else full_frames++;
+      if (decoded.crc_ok && !decoded.data) check_payload(decoded, cycle);
+      if (decoded.crc_ok && decoded.data) prbs_running = 0;
+      return decoded;
     endfunction
 
     function void sample (virtual bz_tb_if vif, input longint cycle);
@@ -594,22 +725,13 @@ package bz_tb_pkg;
       end else if (vif.trig_first !== 1'b0) begin
         error("trig_first_o high off word 0", cycle);
       end
-      frame[127-32*words-:32] = vif.trig_data;
+      if (words < 4) link_words[words] = vif.trig_data;
       words++;
       if (words == 4) begin
-        decoded = new();
-        decoded.slot = int'((word0_cycle - first_cycle) / 4);
-        decoded.bits = frame;
-        decoded.data = (frame[127:126] == TrigHeaderData);
-        decoded.suspect = frame[9];
-        decoded.crc_ok = (crc8_frame(frame) == frame[7:0]);
-        if (!decoded.crc_ok) crc_failures++;
-        if (!decoded.crc_ok && !crc_judged)
-          error($sformatf("crc-8 mismatch on slot %0d", decoded.slot), cycle);
+        decoded = decode(cycle);
         if (decoded.slot != next_slot) error("trigger slot out of order", cycle);
         next_slot = decoded.slot + 1;
         frames++;
-        if (coverage != null) coverage.trigger(frame);
         ready_frames.push_back(decoded);
         words = 0;
       end
@@ -755,6 +877,10 @@ package bz_tb_pkg;
     int unsigned            errors;
     int unsigned            frames_checked;
     int unsigned            data_frames_checked;
+    int unsigned            full_frames_checked;
+    int unsigned            half_frames_checked;
+    // frames of slots whose format was open between two widths or latent widths
+    int unsigned            format_open_frames;
     int unsigned            suspect_frames_seen;
     int unsigned            transfers;
     int unsigned            records_checked;
@@ -784,7 +910,6 @@ package bz_tb_pkg;
       regs  = new(params);
       coverage = new();
       coverage.regs = regs;
-      trig_rx.coverage = coverage;
       ro_rx.coverage = coverage;
       i2c.coverage = coverage;
     endfunction
@@ -913,6 +1038,14 @@ package bz_tb_pkg;
       slot_in = new();
     endfunction
 
+    // a received frame in the format the model gave its slot
+    function void cover_frame(bz_trig_frame frame);
+      bz_slot_out out;
+      out = chain.history[frame.slot];
+      coverage.trigger(frame.bits, frame.half, out.format_open ? 0 : format_width(out.format),
+                       out.latent_count);
+    endfunction
+
     function void compare_frames();
       bz_trig_frame frame;
       trig_frame_t  expected;
@@ -921,15 +1054,21 @@ package bz_tb_pkg;
         frame = trig_rx.ready_frames[0];
         if (!chain.throttle_known(longint'(frame.slot))) break;
         void'(trig_rx.ready_frames.pop_front());
-        expected = chain.frame(longint'(frame.slot));
+        if (!chain.width_allowed(longint'(frame.slot), frame.half))
+          error($sformatf("slot %0d trigger frame sent on the %s link, SHAPE selects the %s link",
+                          frame.slot, frame.half ? "half" : "full",
+                          frame.half ? "full" : "half"));
+        if (chain.slot_format_open(longint'(frame.slot))) format_open_frames++;
+        expected = chain.frame_in(longint'(frame.slot), frame.half);
+        if (frame.crc_ok) cover_frame(frame);
         mask = '1;
         mask[7:0] = '0;
         if (in_window(uncertain_first, uncertain_last, longint'(frame.slot), TriggerLatency - 1))
           mask[9] = 1'b0;
-        if (expected[127:126] == TrigHeaderData && in_window(
+        if (bz_trig_builder::header_in(expected, frame.half) == TrigHeaderData && in_window(
                 loose_first, loose_last, frame.slot, TriggerLatency - 1
             ))
-          mask[117:10] = '0;
+          mask &= ~bz_trig_builder::data_mask(frame.half);
         if (upset_mode && !frame.crc_ok) begin
           escape($sformatf("slot %0d trigger frame %h fails crc-8", frame.slot, frame.bits));
         end else if (((frame.bits ^ expected) & mask) != 0) begin
@@ -942,6 +1081,8 @@ package bz_tb_pkg;
                              frame.bits, expected));
         end
         frames_checked++;
+        if (frame.half) half_frames_checked++;
+        else full_frames_checked++;
         if (frame.data) begin
           data_frames_checked++;
           if (frame.suspect) suspect_frames_seen++;
@@ -1095,15 +1236,61 @@ package bz_tb_pkg;
       chain.cfg.run = run_state;
     endfunction
 
+    // A transfer that reaches SHAPE's high byte may change the trigger format in any cycle
+    // of the transfer. The chain model takes the format the write is predicted to give as
+    // open from the start of the transfer, so frames are compared while it runs, and the
+    // window is closed with the format written when the transfer ends.
     task automatic reg_write(input logic [7:0] pointer, input logic [7:0] data[$]);
       bit ok;
       bit [7:0] model_data[$];
+      bit shape_write;
+      bit opened;
+      bz_trig_format_t predicted;
+      bz_trig_format_t previous;
+      longint first;
+      first = (lock_cycle >= 0) ? relative(now()) - 2 : -1;
+      previous = shape_format(regs.cfg.shape);
+      shape_write = reaches_shape(pointer, data, predicted);
+      opened = shape_write && first >= 0 && predicted != previous;
+      if (opened) chain.note_format(first, chain.FormatOpen, predicted);
       i2c.write_bytes(pointer, data, ok);
       if (!ok) error($sformatf("i2c write at %h not acknowledged", pointer));
       foreach (data[i]) model_data.push_back(data[i]);
       regs.i2c_write(pointer, model_data);
       sync_cfg();
+      if (shape_write && predicted != shape_format(regs.cfg.shape))
+        error($sformatf("SHAPE write predicted format %h, register model has %h", predicted,
+                        shape_format(regs.cfg.shape)));
+      if (opened) chain.close_format(relative(now()) + 2, shape_format(regs.cfg.shape));
+      else if (shape_write && first >= 0 && shape_format(regs.cfg.shape) != previous)
+        chain.note_format(first, relative(now()) + 2, shape_format(regs.cfg.shape));
+      else if (shape_write && first < 0) chain.note_format(-1, -1, shape_format(regs.cfg.shape));
     endtask
+
+    // A write from pointer covers SHAPE's high byte; predicted is the format SHAPE will
+    // then hold, by the model's own refusal rule.
+    function bit reaches_shape(input logic [7:0] pointer, input logic [7:0] data[$],
+                               output bz_trig_format_t predicted);
+      logic [7:0] address;
+      logic [7:0] low;
+      logic [15:0] value;
+      bit found;
+      address = pointer;
+      low = regs.staged_low.exists(RegShape) ? regs.staged_low[RegShape] : 8'h00;
+      predicted = shape_format(regs.cfg.shape);
+      found = 0;
+      foreach (data[i]) begin
+        if (address == RegShape) low = data[i];
+        if (address == RegShape + 1) begin
+          found = 1;
+          value = {data[i], low};
+          if (!regs.cfg.run && model_shape_accepted(value))
+            predicted = shape_format(bz_shape_t'(value[ShapeWidth-1:0]));
+        end
+        address = regs.next_pointer(address);
+      end
+      return found;
+    endfunction
 
     task automatic reg_read(input logic [7:0] pointer, input int count, output logic [7:0] data[$]);
       bit ok;
@@ -1214,19 +1401,26 @@ package bz_tb_pkg;
       param_check(DecParamSpaceBase + first, count);
     endtask
 
-    // settings that suit the drawn parameters
+    // settings that suit the drawn parameters; +SHAPE=<hex> also writes SHAPE, so that a
+    // test can be run in another trigger format
     task automatic write_settings(input int latency);
       bz_cfg_t cfg;
       logic [7:0] data[$];
+      logic [15:0] shape;
       cfg = bz_model_params::draw_cfg();
       data = {
         8'(latency), 8'(cfg.act_shift), 8'(cfg.conv_shift), 8'(cfg.dense_shift), 8'(cfg.esum_shift)
       };
       reg_write(RegLatency, data);
+      if ($value$plusargs("SHAPE=%h", shape)) begin
+        if (!model_shape_accepted(shape)) $fatal(1, "+SHAPE=%h is refused", shape);
+        write_shape(shape);
+      end
     endtask
 
     // run request; slots in flight between the request and the status showing run take
-    // either suspect value because the entry cycle depends on i2c timing
+    // either suspect value, and their records either raw-suspect value, because the entry
+    // cycle depends on i2c timing
     task automatic enter_run();
       longint requested;
       logic [7:0] status;
@@ -1236,6 +1430,7 @@ package bz_tb_pkg;
       if (lock_cycle >= 0) begin
         uncertain_first.push_back(relative(requested));
         uncertain_last.push_back(64'sh7FFF_FFFF_FFFF_FFFF);
+        chain.note_open(relative(requested), 64'sh7FFF_FFFF_FFFF_FFFF);
       end
       data = {8'h01};
       reg_write(RegCtrl, data);
@@ -1249,6 +1444,7 @@ package bz_tb_pkg;
       if (lock_cycle >= 0) begin
         chain.note_run(relative(now()), 1'b1);
         uncertain_last[$] = relative(now());
+        chain.open_last[$] = relative(now());
       end else begin
         chain.note_run(-1, 1'b1);
       end
@@ -1262,11 +1458,13 @@ package bz_tb_pkg;
         chain.note_run(relative(requested), 1'b0);
         uncertain_first.push_back(relative(requested));
         uncertain_last.push_back(64'sh7FFF_FFFF_FFFF_FFFF);
+        chain.note_open(relative(requested), 64'sh7FFF_FFFF_FFFF_FFFF);
       end
       data = {8'h00};
       reg_write(RegCtrl, data);
       if (lock_cycle >= 0) begin
         uncertain_last[$] = relative(now());
+        chain.open_last[$] = relative(now());
       end else begin
         chain.note_run(-1, 1'b0);
       end
@@ -1330,6 +1528,22 @@ package bz_tb_pkg;
       end
     endtask
 
+    // link reset acting two slots after the current one
+    task automatic link_reset(output int slot);
+      slot = slot_number + 2;
+      command(slot, FcLinkReset);
+    endtask
+
+    // A format change as a host makes it: the configuration state, SHAPE, then a link reset,
+    // from whose first training frame on the new format holds. The run state is left to the
+    // caller.
+    task automatic change_format(input logic [15:0] shape, output int reset_slot);
+      if (chain.cfg.run) leave_run();
+      write_shape(shape);
+      reset_slot = -1;
+      if (lock_cycle >= 0) link_reset(reset_slot);
+    endtask
+
     // command acting at a slot
     function void command(input int slot, input logic [3:0] code, input int phase = 0,
                           input int flip_a = -1, input int flip_b = -1);
@@ -1374,6 +1588,11 @@ package bz_tb_pkg;
         error($sformatf("only %0d records compared, %0d needed", records_checked, min_records));
       $display("%s: %0d trigger frames (%0d data) and %0d records compared, %0d errors", name,
                frames_checked, data_frames_checked, records_checked, total_errors());
+      $display(
+          "%s: trigger link %0d full and %0d half frames, training %0d full and %0d half, %0d of open format, %0d mixed, %0d undecodable",
+          name, trig_rx.full_frames, trig_rx.half_frames, trig_rx.training_frames(0),
+          trig_rx.training_frames(1), format_open_frames, trig_rx.mixed_frames,
+          trig_rx.undecodable_frames);
       return total_errors() == 0;
     endfunction
   endclass

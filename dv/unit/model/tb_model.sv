@@ -244,7 +244,7 @@ module tb_model;
     bit [7:0] expected_reset[bit [7:0]];
     expected_reset = '{
         8'h00: 8'hB2,
-        8'h01: 8'h04,
+        8'h01: 8'h05,
         8'h02: 8'h00,
         8'h03: 8'h00,
         8'h08: 8'd64,
@@ -703,20 +703,23 @@ module tb_model;
     check({data[1], data[0]} == 16'h07FF, $sformatf("SHAPE reset %h%h", data[1], data[0]));
     check(make_shape(2, 8, 16, 8) == ShapeReset, "make_shape of the reset shape");
 
-    // legal shapes are taken at the high byte, bits 15:11 read 0
-    regs.i2c_write(RegShape, '{8'h21, 8'hFA});
-    check(regs.cfg.shape == 11'h221, $sformatf("SHAPE %h after 0xFA21", regs.cfg.shape));
+    // legal shapes are taken at the high byte, bit 15 ignored and read 0
+    regs.i2c_write(RegShape, '{8'h21, 8'hE2});
+    check(regs.cfg.shape == 15'h6221, $sformatf("SHAPE %h after 0xE221", regs.cfg.shape));
     regs.i2c_write(RegShape, none);
     regs.i2c_read(2, data);
-    check({data[1], data[0]} == 16'h0221, "SHAPE reads 11 bits");
+    check({data[1], data[0]} == 16'h6221, "SHAPE reads 15 bits");
     regs.i2c_write(RegShape, '{8'h71});
-    check(regs.cfg.shape == 11'h221, "low byte alone stages");
+    check(regs.cfg.shape == 15'h6221, "low byte alone stages");
+    regs.i2c_write(RegShape, '{8'h21, 8'h02});
+    check(regs.cfg.shape == 15'h0221 && regs.counts[CntRefusedWrites] == 0,
+          "SHAPE 0x0221 of the previous register map");
 
     // stride 1 with three to eight filters refused in the configuration state
     for (int filters = 3; filters <= 8; filters++) begin
       shape = make_shape(1, filters, 4, 2);
       regs.i2c_write(RegShape, {8'(16'(shape)), 8'(16'(shape) >> 8)});
-      check(regs.cfg.shape == 11'h221, $sformatf("stride 1, %0d filters refused", filters));
+      check(regs.cfg.shape == 15'h0221, $sformatf("stride 1, %0d filters refused", filters));
       check(regs.counts[CntRefusedWrites] == filters - 2, "refusal counted once");
     end
     check(regs.sticky[StickyRefused] && regs.sticky[StickyShapeRefused] &&
@@ -730,13 +733,30 @@ module tb_model;
     check(regs.cfg.shape == make_shape(1, 2, 16, 8), "stride 1 with two filters taken");
     check(regs.counts[CntRefusedWrites] == 6, "legal shape not counted");
 
+    // formats: LATENT_BITS 5 to 7 and K x W past the field refused, once per write
+    regs.i2c_write(RegShape, '{8'h1B, 8'hFC});
+    check(regs.cfg.shape == make_shape(1, 2, 16, 8) && regs.counts[CntRefusedWrites] == 7,
+          "0xFC1B refused for LATENT_BITS 7");
+    regs.i2c_write(RegShape, {8'(16'(make_format_shape(2, 8, 16, 8, 6, 1'b1))),
+                              8'(16'(make_format_shape(2, 8, 16, 8, 6, 1'b1)) >> 8)});
+    check(regs.counts[CntRefusedWrites] == 8, "16 six-bit latents on the half link refused");
+    regs.i2c_write(RegShape, {8'(16'(make_format_shape(1, 8, 16, 8, 2, 1'b1))),
+                              8'(16'(make_format_shape(1, 8, 16, 8, 2, 1'b1)) >> 8)});
+    check(regs.counts[CntRefusedWrites] == 9, "stride 1, 8 filters and a legal format counted once");
+    regs.i2c_write(RegShape, {8'(16'(make_format_shape(2, 8, 16, 8, 2, 1'b1))),
+                              8'(16'(make_format_shape(2, 8, 16, 8, 2, 1'b1)) >> 8)});
+    check(regs.cfg.shape == 15'h67FF && regs.counts[CntRefusedWrites] == 9,
+          "16 two-bit latents on the half link taken");
+    regs.i2c_write(RegShape, {8'(16'(make_shape(1, 2, 16, 8))), 8'h07});
+    regs.i2c_write(RegSticky2, '{8'h02});
+
     // in the run state every SHAPE write is refused with REFUSED alone
     regs.i2c_write(RegSticky1, '{8'h04});
     regs.i2c_write(RegCtrl, '{8'h01});
     regs.enter_run();
     regs.i2c_write(RegShape, '{8'hFF, 8'h07});
     regs.i2c_write(RegShape, '{8'h02, 8'h00});
-    check(regs.cfg.shape == make_shape(1, 2, 16, 8) && regs.counts[CntRefusedWrites] == 8 &&
+    check(regs.cfg.shape == make_shape(1, 2, 16, 8) && regs.counts[CntRefusedWrites] == 11 &&
             regs.sticky[StickyRefused] && !regs.sticky[StickyShapeRefused],
           "SHAPE writes in the run state");
     regs.i2c_write(RegCtrl, '{8'h00});
@@ -835,6 +855,198 @@ module tb_model;
     check(chain.counter(CntAccepts) == 2, "accepts counted");
   endtask
 
+  // half frame worked by hand: tag 5A, anomaly 01, eight 4-bit latents, energy 155,
+  // throttle set, which gives field 5E3087F1 and crc-8 DD
+  task automatic check_half_frame();
+    bz_trig_format_t format;
+    longint latent[NumLatents];
+    trig_frame_t frame;
+    longint values[8] = '{1, -1, 7, -8, 0, 3, -2, 5};
+    latent = '{default: 0};
+    foreach (values[k]) latent[k] = values[k];
+    format.link_half = 1'b1;
+    format.latent_bits = 3'd2;
+    check(bz_trig_builder::pack_latents(latent, 8, format) == 96'h5E30_87F1, "half field");
+    frame = bz_trig_builder::data_frame_in(format, 8'h5A, 2'b01, 96'h5E30_87F1, 10'h155, 1'b0,
+                                           1'b1);
+    check(frame == 128'h9695_E308_7F15_55DD, $sformatf("half data frame %h", frame));
+    check(bz_model_crc::crc8_half(frame) == 8'hDD, "half crc-8");
+    check(bz_model_crc::crc8_frame(frame) == 8'hDD, "half crc-8 equals the crc with 64 zeros");
+    check(bz_trig_builder::link_word(frame, 1'b1, 0) == 32'h0000_9695 &&
+            bz_trig_builder::link_word(frame, 1'b1, 1) == 32'h0000_E308 &&
+            bz_trig_builder::link_word(frame, 1'b1, 2) == 32'h0000_7F15 &&
+            bz_trig_builder::link_word(frame, 1'b1, 3) == 32'h0000_55DD, "half link words");
+    check(bz_trig_builder::with_throttle_in(frame, 1'b1, 1'b0) == 128'h9695_E308_7F15_54DA,
+          "half frame with throttle cleared");
+    frame = bz_trig_builder::control_frame_in(format, 8'h10, CtrlAlign,
+                                              bz_trig_builder::align_payload(format), 1'b0);
+    check(frame == 128'h441B_CBCB_CBC0_00D6, $sformatf("half alignment frame %h", frame));
+    format.link_half = 1'b0;
+    check(bz_trig_builder::align_payload(format) == AlignPayload, "full alignment payload");
+  endtask
+
+  // latents (-1)^k (k+1) saturated to W bits and packed at every width, both links
+  task automatic check_packing();
+    bz_trig_format_t format;
+    longint latent[NumLatents];
+    bit [95:0] expected[2][5] = '{
+        '{96'hC0FC_8DD0_BD89_E07E_85F0_3F81, 96'h0000_83E4_DA2E_C9C1_F45E_0FC1,
+          96'h0000_0000_8787_8787_87A5_C3E1, 96'h0000_0000_0000_8E38_E38E_38F1,
+          96'h0000_0000_0000_0000_9999_9999},
+        '{96'h05F0_3F81, 96'h345E_0FC1, 96'h87A5_C3E1, 96'h238E_38F1, 96'h9999_9999}
+    };
+    int field;
+    int width;
+    for (int half = 0; half < 2; half++) begin
+      for (int code = 0; code <= 4; code++) begin
+        format.link_half = half[0];
+        format.latent_bits = 3'(code);
+        width = format_width(format);
+        field = format_field_bits(format);
+        for (int k = 0; k < NumLatents; k++)
+          latent[k] = saturate_latent(((k % 2) ? -1 : 1) * (k + 1), width);
+        check(bz_trig_builder::pack_latents(latent, (field / width < 16) ? field / width : 16,
+                                            format) == expected[half][code],
+              $sformatf("packing at W = %0d, half %0d", width, half));
+      end
+    end
+    check(saturate_latent(40, 6) == 31 && saturate_latent(-40, 6) == -32 &&
+            saturate_latent(4, 3) == 3 && saturate_latent(-5, 3) == -4 &&
+            saturate_latent(-2, 2) == -2 && saturate_latent(1, 2) == 1, "saturation ranges");
+  endtask
+
+  // PRBS-7 from 7F: 32-bit payloads continue the 96-bit ones and each other
+  task automatic check_prbs_widths();
+    bz_prbs7 prbs = new();
+    check(prbs.next_bits(32) == 96'h020C_28F2, "first 32 bits");
+    check(prbs.next_bits(32) == 96'h2CEA_7D0E, "second 32 bits");
+    check(prbs.next_bits(32) == 96'h24DA_DEC6, "third 32 bits");
+    prbs.restart();
+    check(prbs.next_payload() == 96'h020C_28F2_2CEA_7D0E_24DA_DEC6, "first 96 bits");
+    check(prbs.next_bits(32) == 96'h9773_2AFE, "32 bits after 96");
+  endtask
+
+  // SHAPE values of the previous register map and the format refusals
+  task automatic check_shape_rule();
+    bit [15:0] taken[$] = '{16'h07FF, 16'h057B, 16'h07F1, 16'h0371, 16'h67FF, 16'h4F5F,
+                            16'h0FFF, 16'h17FF, 16'h1F7F, 16'h440F, 16'h8000};
+    bit [15:0] refused[$] = '{16'hFC1B, 16'h47FF, 16'h2800, 16'h3000, 16'h3800, 16'h07F2,
+                              16'h5FFF, 16'h4860, 16'h4050, 16'h6F7F};
+    foreach (taken[i])
+      check(model_shape_accepted(taken[i]), $sformatf("SHAPE %h accepted", taken[i]));
+    foreach (refused[i])
+      check(!model_shape_accepted(refused[i]), $sformatf("SHAPE %h refused", refused[i]));
+  endtask
+
+  // one slot of the chain with a frame in every slot and an optional fast command
+  function automatic bz_slot_out format_step(bz_chain_model chain, int command = -1);
+    bz_slot_in in = new();
+    for (int q = 0; q < WordsPerFrame; q++) begin
+      in.valid[q] = 1'b1;
+      in.first[q] = (q == 0);
+      in.data[q] = {12{16'(32'h1357 * (q + 3) + chain.slot)}};
+    end
+    if (command >= 0) begin
+      in.fc_bytes.push_back(bz_fc_codec::encode(4'(command)));
+      in.fc_phases.push_back(0);
+    end
+    return chain.step(in);
+  endfunction
+
+  // Half link with 4-bit latents from lock, a training, then a change to the full link
+  // noted open from cycle 105 while slot 27 is stepped and closed at 112, so that cycle 29
+  // of slots 19 and 20 falls in it.
+  task automatic check_format_chain();
+    bz_model_params params = new();
+    bz_chain_model chain;
+    bz_slot_out out;
+    bz_trig_format_t half;
+    bz_trig_format_t full;
+    trig_frame_t frame;
+    bit [95:0] field;
+    params.draw(11);
+    chain = new(params);
+    chain.cfg = bz_model_params::draw_cfg();
+    chain.cfg.dense_shift = 5'd0;
+    chain.cfg.align_len = 8'd1;
+    chain.cfg.prbs_len = 16'd3;
+    chain.cfg.shape = make_format_shape(2, 8, 8, 8, 4, 1'b1);
+    half = shape_format(chain.cfg.shape);
+    full = TrigFormatReset;
+    chain.note_format(-1, -1, half);
+    chain.note_run(0, 1'b1);
+    for (int s = 0; s < 40; s++) begin
+      if (s == 27) chain.note_format(105, chain.FormatOpen, full);
+      if (s == 28) begin
+        chain.cfg.shape = ShapeReset;
+        chain.close_format(112, full);
+      end
+      out = format_step(chain, (s == 4 || s == 15) ? FcLinkReset : -1);
+      if (s == 27)
+        check(chain.slot_format_open(21) && !chain.slot_format_open(18), "window open at 105");
+      if (s == 10) begin
+        field = '0;
+        for (int k = 0; k < 8; k++) begin
+          check(out.enc.latent[k] >= -8 && out.enc.latent[k] <= 7, "latent in 4 bits");
+          field[4*k+:4] = 4'(out.enc.latent[k]);
+        end
+        check(out.enc.latent[8] == 0, "latent 8 past K");
+        check(out.frame_no_throttle[127:64] == '0 && out.frame_no_throttle[63:62] == 2'b10 &&
+                out.frame_no_throttle[51:20] == field[31:0], "half data frame of slot 10");
+      end
+    end
+
+    // training on the half link, the sequence 32 bits per frame
+    check(chain.frame(5)[63:20] == {TrigHeaderControl, 8'd5, CtrlAlign, 32'hBCBC_BCBC},
+          "half alignment frame");
+    check(chain.frame(6)[51:20] == 32'h020C_28F2 && chain.frame(7)[51:20] == 32'h2CEA_7D0E &&
+            chain.frame(8)[51:20] == 32'h24DA_DEC6, "half PRBS frames");
+    for (int s = 5; s < 12; s++) begin
+      frame = chain.frame(s);
+      check(frame[127:64] == '0 && bz_model_crc::crc8_half(frame) == frame[7:0],
+            $sformatf("slot %0d half frame with its crc", s));
+    end
+
+    // slots 19 and 20 may take either width, 21 on takes the full link
+    check(!chain.slot_format_open(18) && chain.slot_format_open(19) &&
+            chain.slot_format_open(20) && !chain.slot_format_open(21), "open slots");
+    check(chain.width_allowed(19, 1'b1) && chain.width_allowed(19, 1'b0) &&
+            chain.width_allowed(18, 1'b1) && !chain.width_allowed(18, 1'b0) &&
+            !chain.width_allowed(21, 1'b1), "widths allowed");
+    frame = chain.frame_in(19, 1'b0);
+    check(frame[127:116] == {TrigHeaderControl, 8'd19, CtrlPrbs} &&
+            frame[115:20] == 96'h24DA_DEC6_9773_2AFE_0418_51E4, "slot 19 full PRBS frame");
+    frame = chain.frame_in(19, 1'b1);
+    check(frame[127:64] == '0 && frame[51:20] == 32'h24DA_DEC6, "slot 19 half PRBS frame");
+    frame = chain.frame(21);
+    check(frame[127:126] == TrigHeaderData &&
+            bz_model_crc::crc8_frame(frame) == frame[7:0], "slot 21 full data frame");
+    check(chain.frame(17)[127:64] == '0 && chain.frame(18)[51:20] == 32'h2CEA_7D0E,
+          "slots 17 and 18 stay on the half link");
+  endtask
+
+  // latents of a 3-bit width are the 6-bit ones saturated to -4 to 3
+  task automatic check_latent_width();
+    bz_model_params params = new();
+    bz_model_frame frame = new();
+    bz_cfg_t cfg;
+    bz_enc_result wide;
+    bz_enc_result narrow;
+    bit saturated = 1'b0;
+    params.draw(5);
+    cfg = bz_model_params::draw_cfg();
+    cfg.dense_shift = 5'd2;
+    for (int c = 0; c < NumChannels; c++) frame.x[c] = 12'(c * 61 + 700);
+    wide = bz_encoder_model::encode(params, cfg, frame);
+    cfg.shape = make_format_shape(2, 8, 16, 8, 3, 1'b0);
+    narrow = bz_encoder_model::encode(params, cfg, frame);
+    for (int k = 0; k < NumLatents; k++) begin
+      check(narrow.latent[k] == clamp(wide.latent[k], -4, 3), $sformatf("latent %0d at 3 bits", k));
+      if (narrow.latent[k] == -4 || narrow.latent[k] == 3) saturated = 1'b1;
+    end
+    check(saturated, "a latent reaches the 3-bit range");
+  endtask
+
   initial begin
     check_crc();
     check_records();
@@ -858,6 +1070,12 @@ module tb_model;
     check_shape_registers();
     check_chain();
     check_readout();
+    check_half_frame();
+    check_packing();
+    check_prbs_widths();
+    check_shape_rule();
+    check_format_chain();
+    check_latent_width();
     if (errors != 0 || checks < 3 * MinFrames * 22 + 4 * MinFrames * (16 + 64 + 3) + 16 * 38 +
                                 4 * 160 * (16 + 64 + 6) + 2 * 160 * 64 + 3 * 128 + 40 * 100)
       $fatal(1, "%0d errors in %0d checks", errors, checks);
