@@ -94,6 +94,9 @@ CAMPAIGN_SHAPE ?= 371
 # whose four neighbors are all masked and channels with one to four live neighbors
 CAMPAIGN_MASK_SEEDS ?= 102 104
 CAMPAIGN_MASK ?= 910420881D08428B
+# these seeds run on the half link, with the widest latents that fit its 32-bit field
+# (2 bits for 16 latents, 4 bits for the eight latents of CAMPAIGN_SHAPE)
+CAMPAIGN_HALF_SEEDS ?= 101 103
 
 top-campaign:
 	@mkdir -p $(BUILD)/top
@@ -113,8 +116,11 @@ campaign-long:
 		mask=; for masked in $(CAMPAIGN_MASK_SEEDS); do \
 			if [ $$masked = $$seed ]; then mask=+CAMPAIGN_MASK=$(CAMPAIGN_MASK); fi; \
 		done; \
+		half=; for halved in $(CAMPAIGN_HALF_SEEDS); do \
+			if [ $$halved = $$seed ]; then half=+CAMPAIGN_HALF; fi; \
+		done; \
 		./Vtb +verilator+seed+$$seed +verilator+rand+reset+2 +SEED=$$seed $(CAMPAIGN_ARGS) \
-			+TEST=campaign +UPSETS=$(CAMPAIGN_UPSETS) $$shape $$mask > campaign_long_$$seed.log 2>&1 & \
+			+TEST=campaign +UPSETS=$(CAMPAIGN_UPSETS) $$shape $$mask $$half > campaign_long_$$seed.log 2>&1 & \
 	done; wait; status=0; for seed in $(CAMPAIGN_SEEDS); do \
 		if grep -q '^TEST PASSED' campaign_long_$$seed.log; then result=PASS; else result=FAIL; status=1; fi; \
 		grep '^campaign:' campaign_long_$$seed.log | sed -e "s/^campaign:/seed $$seed:/"; \

@@ -512,7 +512,7 @@ channel of row 2, 4 or 6 with a live upper neighbor, which arrived in the previo
        masked energies left out of E
      - ``unit-capture``
      - none
-   * - DEAD_MASK0 to DEAD_MASK7 at 0 after reset and VERSION 0x04, each register written
+   * - DEAD_MASK0 to DEAD_MASK7 at 0 after reset and VERSION 0x05, each register written
        and read back alone and in one transfer, every write in the run state refused
        (register kept, REFUSED_WRITES once per byte, REFUSED alone), slots in flight
        during a write in the configuration state suspect
@@ -566,6 +566,158 @@ channel of row 2, 4 or 6 with a live upper neighbor, which arrived in the previo
    * - Random upsets with a mask in use, in the reset shape and at stride 1, judged
        against the model
      - ``make campaign-long`` (seeds in ``CAMPAIGN_MASK_SEEDS``)
+     - none
+
+Latent width and half link
+--------------------------
+
+The format tests write LATENT_BITS and LINK_HALF with the rest of SHAPE in the
+configuration state, and every change of LINK_HALF is followed by a link reset, as the
+set-up of a half-link module requires. The trigger receiver takes a frame as a
+half-link frame when bits 31:16 of its word 0 are 0, checks its CRC-8 in that width and
+follows the training payloads with its own PRBS-7 sequence. The environment compares
+every frame with the chain model in the width in which it was received.
+
+The frame cover points are sampled from the frames with a good CRC-8, with the latent
+width and latent count that the model gives the slot. The width and saturation points
+take data frames only, and they leave out a slot whose format was open across a SHAPE
+write. A latent counts as saturated at 2^(W-1) - 1 and at -2^(W-1) of its own width W.
+A SHAPE write refused in the configuration state samples each of its causes, although
+the block counts it once. The full link's 96-bit field holds 16 latents of 6 bits, so
+only the half link's field can be exceeded and the full link has no such point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Latents saturated to the signed W-bit range for every W from 6 to 2, at both
+       ends and one past them, by the accumulator's extremes and by the bias alone,
+       with the rounding onto each bound and past it
+     - ``unit-dense``
+     - none
+   * - Framer in every width on both links, at the most latents and below, in range
+       and saturated, with a training in each format, the half-link training restarted
+       in alignment and PRBS frames, format changes next to the request cycle in both
+       directions, each bit of each format copy upset in a request cycle, and random
+       formats, link resets and upsets
+     - ``unit-framer``
+     - none
+   * - SHAPE at the edge of each latent field, one latent more refused, LATENT_BITS 5
+       to 7 on both links, 0xFC1B, two causes in one value and 200 random values
+       against the register model, each refusal counted once with REFUSED and
+       SHAPE_REFUSED
+     - ``unit-slowctrl``
+     - none
+   * - VERSION 0x05 and SHAPE 0x07FF after reset, the widest half-link format of each W
+       read back, more latents than the half link's field holds at each W, LATENT_BITS 5 to 7 on
+       both links, 0xFC1B and 0x7FFF refused (SHAPE kept, REFUSED_WRITES once, REFUSED
+       and SHAPE_REFUSED, each cleared by writing 1), every W on the full link taken,
+       two causes in one value counted once, bit 15 ignored, and legal and illegal
+       values refused in the run state with REFUSED alone. Counters, flags and at least
+       500 frames of each link are compared with the models.
+     - ``top-format_refused``
+     - ``refused_write.reason.shape_half_field``,
+       ``refused_write.reason.shape_latent_bits_5``,
+       ``refused_write.reason.shape_latent_bits_6``,
+       ``refused_write.reason.shape_latent_bits_7``, ``refused_write.reason.shape_filters``,
+       ``refused_write.reason.shape_in_run``, ``cov_shape_refused``,
+       ``trigger_frame.full_link.width_2``, ``trigger_frame.full_link.width_3``,
+       ``trigger_frame.full_link.width_5``,
+       ``trigger_frame.full_link_latent_max.width_2``,
+       ``trigger_frame.full_link_latent_max.width_3``,
+       ``trigger_frame.full_link_latent_max.width_5``,
+       ``trigger_frame.full_link_latent_min.width_2``,
+       ``trigger_frame.full_link_latent_min.width_3``,
+       ``trigger_frame.full_link_latent_min.width_5``
+   * - 0xFC1B, a stride-2 value with bits 15:11 all set that the earlier map took, refused
+       for its LATENT_BITS of 7 with SHAPE_REFUSED, under random traffic on the full
+       link with 6-bit latents
+     - ``top-shape_refused``
+     - ``refused_write.reason.shape_latent_bits_7``, ``trigger_frame.full_link.width_6``,
+       ``trigger_frame.full_link_latent_max.width_6``,
+       ``trigger_frame.full_link_latent_min.width_6``
+   * - Link words, latents, anomaly bits, energy sum, rebuilt grid and err of every
+       vector equal to NumPy in seven formats (the reset format, 16 latents of 4 bits
+       on the full link, and on the half link 16 of 2 bits, 5 of 6 bits at stride 1
+       with a mask, 8 of 4 bits, 10 of 3 bits and 6 of 5 bits), each set after a hard
+       reset with SHAPE read back, and the model's results equal to NumPy
+     - ``top-format_vectors``
+     - ``trigger_frame.half_link.width_2``, ``trigger_frame.half_link.width_3``,
+       ``trigger_frame.half_link.width_4``, ``trigger_frame.half_link.width_5``,
+       ``trigger_frame.half_link.width_6``, ``trigger_frame.full_link.width_4``,
+       ``trigger_frame.half_link_latent_max.width_2``,
+       ``trigger_frame.half_link_latent_max.width_3``,
+       ``trigger_frame.half_link_latent_max.width_4``,
+       ``trigger_frame.half_link_latent_max.width_5``,
+       ``trigger_frame.half_link_latent_max.width_6``,
+       ``trigger_frame.half_link_latent_min.width_2``,
+       ``trigger_frame.half_link_latent_min.width_3``,
+       ``trigger_frame.half_link_latent_min.width_4``,
+       ``trigger_frame.half_link_latent_min.width_5``,
+       ``trigger_frame.half_link_latent_min.width_6``,
+       ``trigger_frame.full_link_latent_max.width_4``,
+       ``trigger_frame.full_link_latent_min.width_4``
+   * - Latents of the accuracy frames on the half link, 16 latents of 2 bits and 8 of 4
+       bits, each equal to the NumPy integer encoder and at least 99% within 1 LSB of
+       a float encoder clamped to the W-bit range, on lines of their own
+     - ``accuracy``
+     - none, the figure is the check
+   * - Over 2,000 slots in each of three half-link formats (16 latents of 2 bits, 5 of 6
+       bits, and 8 of 4 bits at stride 1): every frame in cycles 32 to 35 of its slot,
+       on the half link with bits 31:16 at 0, in the format that SHAPE held in cycle
+       29, not suspect, 0 above the latents in use, the training after each link reset
+       as specified, and every frame and rebuilt grid equal to the model
+     - ``top-half_latency``
+     - ``trigger_frame.half_link.width_2``, ``trigger_frame.half_link.width_6``,
+       ``trigger_frame.half_link.width_4``, ``trigger_frame.half_link_kind.alignment``,
+       ``trigger_frame.half_link_kind.prbs``
+   * - Half-link training restarted in a PRBS frame, in an alignment frame and in the
+       last PRBS frame, PRBS frames only and alignment frames only: each frame's type,
+       tag and payload (32'hBCBC_BCBC and the PRBS-7 sequence in 32-bit steps) against
+       the link resets, LINK_RESETS and TRAINING_FRAMES
+     - ``top-half_training``
+     - ``trigger_frame.half_link_kind.alignment``, ``trigger_frame.half_link_kind.prbs``
+   * - Five runs that change the link in turn (the reset format, 6 latents of 5 bits on
+       the half link, 16 of 4 bits on the full link, 16 of 2 bits on the half link and
+       the reset format again), each change made in the configuration state and
+       followed by a link reset: every frame decodes in exactly one width, the one that
+       SHAPE held in cycle 29, data frames in flight in the configuration state or
+       across a change are suspect, and each training and run is clean and equal to
+       the model
+     - ``top-link_change``
+     - ``trigger_frame.half_link.width_5``, ``trigger_frame.full_link.width_4``,
+       ``trigger_frame.half_link.width_2``, ``trigger_frame.full_link.width_6``,
+       ``trigger_frame.half_link_kind.alignment``, ``trigger_frame.half_link_kind.prbs``
+   * - Set-up of a half-link module after a hard reset (review finding F2): SHAPE back at
+       0x07FF, full-link frames that a 16-bit receiver never takes for training frames,
+       frames during the SHAPE write in the width of their cycle 29, and every frame
+       from the first training frame on decoded on the half link
+     - ``top-half_setup``
+     - ``trigger_frame.half_link.width_4``, ``trigger_frame.half_link_kind.alignment``
+   * - SHAPE values of the earlier register map (review finding F1): seven values and the
+       four earlier NumPy sets, each after a hard reset, read back and run on the full
+       link in the reset format, and SHAPE at 0x07FF after a hard reset on the half
+       link
+     - ``top-format_compat``
+     - ``trigger_frame.full_link.width_6``
+   * - Upsets of the new fields under traffic in three formats (16 latents of 2 bits and
+       8 of 4 bits on the half link, 16 of 3 bits on the full link): every bit of every
+       copy of the framer's format, LATENT_BITS in every copy of the 16 latents' shape
+       copies and SHAPE bits 14:11 in every copy of the register file, 240 single flips
+       per format at every slot phase. Every frame and record equal to the model, none
+       suspect, TMR_CORRECTED up by one per flip and every other counter as the model,
+       SHAPE read back unchanged
+     - ``top-format_copy_upset``
+     - none
+   * - Parity upsets of each latent register on the half link, a data bit and the
+       parity bit of every latent in cycle 13 of a slot, with 16 latents of 2 bits and
+       the decoder on and with 8 latents of 4 bits and the decoder off: the owning slot's
+       half-link frame suspect with only its latent and anomaly bits apart from the
+       model, every other frame clean, PARITY_HITS and SUSPECT_FRAMES one per flip
+     - ``top-half_parity_upset``
      - none
 
 Resets and upsets

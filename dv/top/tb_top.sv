@@ -202,7 +202,7 @@ module tb_top;
                                 input logic [3:0] mode = 4'h0, input longint lock_delay = 100);
     bz_shape_t fields;
     fields = bz_shape_t'(shape[ShapeWidth-1:0]);
-    if (!shape_allowed(fields.conv_stride, fields.conv_filters))
+    if (!model_shape_accepted(shape))
       $fatal(1, "bring_up_shape: SHAPE %h is refused by the block", shape);
     env.params.draw_decoder(seed * 7 + 6);
     env.params.zero_unread(fields);
@@ -500,6 +500,15 @@ module tb_top;
   `include "tests/test_mask_refused.svh"
   `include "tests/test_mask_copy_upset.svh"
   `include "tests/test_mask_parity_upset.svh"
+  `include "tests/test_format_vectors.svh"
+  `include "tests/test_half_latency.svh"
+  `include "tests/test_half_training.svh"
+  `include "tests/test_link_change.svh"
+  `include "tests/test_half_setup.svh"
+  `include "tests/test_format_refused.svh"
+  `include "tests/test_format_compat.svh"
+  `include "tests/test_format_copy_upset.svh"
+  `include "tests/test_half_parity_upset.svh"
 
   // Each test runs in a process of its own, so that the simulator compiles every test as a
   // coroutine of its own and not all of them as one.
@@ -566,6 +575,15 @@ module tb_top;
   `BZ_TEST("mask_refused", test_mask_refused())
   `BZ_TEST("mask_copy_upset", test_mask_copy_upset())
   `BZ_TEST("mask_parity_upset", test_mask_parity_upset())
+  `BZ_TEST("format_vectors", test_format_vectors())
+  `BZ_TEST("half_latency", test_half_latency())
+  `BZ_TEST("half_training", test_half_training())
+  `BZ_TEST("link_change", test_link_change())
+  `BZ_TEST("half_setup", test_half_setup())
+  `BZ_TEST("format_refused", test_format_refused())
+  `BZ_TEST("format_compat", test_format_compat())
+  `BZ_TEST("format_copy_upset", test_format_copy_upset())
+  `BZ_TEST("half_parity_upset", test_half_parity_upset())
 `undef BZ_TEST
 
   // the parameter load in parts, one process for all parts

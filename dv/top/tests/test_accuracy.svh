@@ -1,7 +1,8 @@
 // latents, rebuilt grids and err of the accuracy frames for scripts/onnx_accuracy.py
 
 // The accuracy frames in another shape with the words of its case set, latents only. With
-// a mask name the settings and DEAD_MASK are those of that mask of a mask set.
+// a mask name the settings and DEAD_MASK are those of that mask of a mask set. The latents
+// are read from the frame in the set's format, W bits each, on either link.
 task automatic acc_shape_pass(input string dir, input string name, ref bz_model_frame frames[$],
                               input string mask_name = "");
   bz_cfg_t cfg;
@@ -12,12 +13,14 @@ task automatic acc_shape_pass(input string dir, input string name, ref bz_model_
   int first_slot;
   int written;
   int fd;
+  int width;
+  int base;
 
   if (!env.params.load_hex({dir, "/params_", name, ".hex"}))
     $fatal(1, "accuracy: params_%s.hex incomplete", name);
   label = (mask_name == "") ? name : {name, "_", mask_name};
   cfg = bz_model_params::default_cfg();
-  if (bz_model_params::load_settings({dir, "/settings_", label, ".txt"}, cfg) <= 0)
+  if (format_settings({dir, "/settings_", label, ".txt"}, cfg) <= 0)
     $fatal(1, "accuracy: settings_%s.txt unreadable", label);
   if ((mask_name != "") != (cfg.dead_mask != '0))
     $fatal(1, "accuracy: settings_%s.txt and the pass disagree on a mask", label);
@@ -34,6 +37,8 @@ task automatic acc_shape_pass(input string dir, input string name, ref bz_model_
   env.start_frames(env.now() + 40);
   env.wait_until(env.now() + 44);
 
+  width = LatentWidth - int'(cfg.shape.latent_bits);
+  base = cfg.shape.link_half ? 64 : 128;
   first_slot = env.slot_number + 8;
   foreach (frames[n]) begin
     bz_slot vector;
@@ -61,16 +66,25 @@ task automatic acc_shape_pass(input string dir, input string name, ref bz_model_
   written = 0;
   foreach (frames[n]) begin
     int slot = first_slot + n;
+    logic [127:0] frame;
     string line;
-    if (!seen.exists(slot) || seen[slot][127:126] != TrigHeaderData) begin
-      env.error($sformatf("accuracy: %s, no data frame for slot %0d", label, slot));
+    if (seen.exists(slot)) frame = fv_frame_of(seen[slot], cfg.shape.link_half);
+    if (!seen.exists(slot) || frame[base-1-:2] != TrigHeaderData ||
+        fv_words_of(frame, cfg.shape.link_half) !== seen[slot]) begin
+      env.error($sformatf("accuracy: %s, no data frame of the format for slot %0d", label, slot));
       continue;
     end
+
+    // latents past K are written as 0 only when their bits past the field's K x W are 0
     line = "";
     for (int k = 0; k < NumLatents; k++) begin
-      logic [5:0] bits;
-      bits = seen[slot][20+6*k+:6];
-      line = {line, $sformatf("%0d ", int'(bits) - (bits[5] ? 64 : 0))};
+      int value;
+      value = 0;
+      if (20 + width * (k + 1) <= base - 12) begin
+        value = int'(frame[20+width*k+:6] & ((6'd1 << width) - 1));
+        if (value >= (1 << (width - 1))) value -= 1 << width;
+      end
+      line = {line, $sformatf("%0d ", value)};
     end
     $fdisplay(fd, "%s", line);
     written++;
@@ -252,9 +266,12 @@ task automatic test_accuracy();
     env.error("not every frame was written");
 
   // stride 1 with two filters and 16 latents, stride 2 with four filters and eight latents,
-  // and the reset shape with the random mask of the mask set
+  // the reset shape with the random mask of the mask set, and on the half link 16 latents
+  // of 2 bits and 8 latents of 4 bits
   acc_shape_pass(dir, "s1f2k16", frames);
   acc_shape_pass(dir, "s2f4k8", frames);
   acc_shape_pass(dir, "mask", frames, "random");
-  pass_or_fail(4 * AccuracyFrames, 0);
+  acc_shape_pass(dir, "acc_half_w2k16", frames);
+  acc_shape_pass(dir, "acc_half_w4k8", frames);
+  pass_or_fail(6 * AccuracyFrames, 0);
 endtask

@@ -207,6 +207,15 @@ task automatic test_campaign();
   mask = '0;
   void'($value$plusargs("CAMPAIGN_MASK=%h", mask));
 
+  // half link at the widest latents that the shape's latents fit into 32 bits
+  if ($test$plusargs("CAMPAIGN_HALF")) begin
+    int width;
+    width = LatentWidth;
+    while ((int'(shape[7:4]) + 1) * width > int'(TrigHalfLatentBits)) width--;
+    shape[14] = 1'b1;
+    shape[13:11] = 3'(LatentWidth - width);
+  end
+
   // target list from the build
   if (UpsetFlops == 0 || UpsetFlopBits == 0 || UpsetMemories == 0 || UpsetMemoryBits == 0)
     $fatal(1, "campaign: empty target list");
@@ -536,7 +545,7 @@ task automatic test_campaign();
   if (flop_upsets + memory_upsets != upsets) env.error("not every upset was applied");
   if (upsets >= 200 && (decoder_upsets == 0 || decoder_golden_upsets == 0))
     env.error("no upset landed in the decoder or in the decoder's golden copy");
-  if (upsets >= 200 && shape[ShapeWidth-1:0] != ShapeReset && unread_watched == 0)
+  if (upsets >= 200 && shape[10:0] != ShapeReset[10:0] && unread_watched == 0)
     env.error("no upset landed in a word that the shape does not read");
   if (env.trig_rx.crc_failures != 0)
     env.error($sformatf("%0d trigger frames fail crc-8", env.trig_rx.crc_failures));

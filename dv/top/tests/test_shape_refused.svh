@@ -102,16 +102,19 @@ task automatic test_shape_refused();
   // configuration state under traffic, every frame suspect
   bring_up(64, 1'b0, 100);
   sr_shape = 16'(ShapeReset);
-  sr_expect(RegVersion, 1, 8'h04, "VERSION");
+  sr_expect(RegVersion, 1, 8'h05, "VERSION");
   sr_expect(RegShape, 2, 16'h07FF, "SHAPE after reset");
   sr_expect(RegCounterBase + 8'(2 * CntRefusedWrites), 2, 0, "REFUSED_WRITES after reset");
 
-  // legal shapes at both strides, and bits above the fields that read as 0
+  // legal shapes at both strides
   sr_accept(shape_value(1, 1, 1, 1));
   sr_accept(shape_value(1, 2, 16, 8));
   sr_accept(shape_value(2, 1, 9, 3));
   sr_accept(shape_value(2, 8, 1, 1));
-  sr_accept(16'hFC1B);
+
+  // Bits 15:11 all set, which earlier maps ignored, are refused for LATENT_BITS 7. A
+  // stride-2 value is used so that the latent width is the only cause.
+  sr_refuse(16'hFC1B, 1'b1, 1'b0);
 
   // stride 1 with three to eight filters, each refused in the configuration state
   for (int filters = 3; filters <= 8; filters++) begin
