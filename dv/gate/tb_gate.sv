@@ -139,10 +139,14 @@ module tb_gate;
   reg decoder_enabled;
   reg [8*64-1:0] cases_dir;
 
-  // plain set, or one mask of a mask set: frame n of mask k is line k * case_frames + n
-  // of the expected files, and every mask runs the same frames
+  // plain set, one mask of a mask set or a format set: frame n of mask k is line
+  // k * case_frames + n of the expected files, and every mask runs the same frames. A mask
+  // or format set takes every setting from its own settings file.
   reg mask_set;
+  reg format_set;
+  reg own_settings;
   reg [8*32-1:0] mask_name;
+  reg [8*32-1:0] format_name;
   reg [8*32-1:0] mask_cases;
   reg [8*64-1:0] params_file;
   reg [8*64-1:0] frames_file;
@@ -249,19 +253,21 @@ module tb_gate;
 
       // a mask set's shifts are in the mask's settings file, counted when the initial
       // block read it
-      if (mask_set) count = settings_enc_shifts;
+      if (own_settings) count = settings_enc_shifts;
       else read_settings("settings.txt", found, count, other_shifts, frames_value);
       if (count != 4) begin
         $display("TEST FAILED gate: %0d shifts in %0s", count,
-                 mask_set ? settings_file : "settings.txt");
+                 own_settings ? settings_file : "settings.txt");
         $finish;
       end
 
-      // every frame of expected.txt carries its own CRC-8
+      // every frame of the expected file carries its own CRC-8, and on the half link its
+      // link words carry 0 in bits 31:16
       for (count = 0; count < frames; count = count + 1) begin
-        if (crc8(expected[count]) !== expected[count][7:0]) begin
-          $display("TEST FAILED gate: CRC-8 of frame %0d of expected.txt is %h, the testbench gives %h",
-                   count, expected[count][7:0], crc8(expected[count]));
+        frame = frame_of(expected[count]);
+        if (crc8(frame) !== frame[7:0] || words_of(frame) !== expected[count]) begin
+          $display("TEST FAILED gate: frame %0d of %0s is %h, not a frame of SHAPE %h with its CRC-8 %h",
+                   count, expected_file, expected[count], shape, crc8(frame));
           $finish;
         end
       end
@@ -280,6 +286,7 @@ module tb_gate;
     integer found;
     integer other_shifts;
     integer frames_value;
+    reg [127:0] frame;
     begin
       file = open_case(dec_params_file);
       count = 0;
@@ -325,7 +332,8 @@ module tb_gate;
           end
         end
         // both case files must agree on the distance bits
-        if (bits[0] !== expected[count][117:116]) begin
+        frame = frame_of(expected[count]);
+        if (bits[0] !== frame[(shape[14] ? 53 : 117)-:2]) begin
           $display("TEST FAILED gate: distance bits of frame %0d differ between the case files",
                    count);
           $finish;
@@ -334,11 +342,11 @@ module tb_gate;
       end
       $fclose(file);
 
-      if (mask_set) count = settings_dec_shifts;
+      if (own_settings) count = settings_dec_shifts;
       else read_settings("settings_dec.txt", found, other_shifts, count, frames_value);
       if (count != 2) begin
         $display("TEST FAILED gate: %0d decoder shifts in %0s", count,
-                 mask_set ? settings_file : "settings_dec.txt");
+                 own_settings ? settings_file : "settings_dec.txt");
         $finish;
       end
     end
@@ -415,7 +423,15 @@ module tb_gate;
               end
               "dec_filters": begin
                 in_range = value >= 1 && value <= 8;
-                shape[11:8] = 4'(value - 1);
+                shape[10:8] = 3'(value - 1);
+              end
+              "latent_bits": begin
+                in_range = value >= 2 && value <= 6;
+                shape[13:11] = 3'(6 - value);
+              end
+              "link_half": begin
+                in_range = value == 0 || value == 1;
+                shape[14] = value == 1;
               end
               "anomaly_mode": settings_mode = value;
               "frames": frames_value = value;
@@ -488,20 +504,43 @@ module tb_gate;
     end
   endfunction
 
-  // NumPy frame with the anomaly bits of the chosen mode: field t picks bit t of the
-  // result with both fields at that mode
+  // The expected files hold every frame as its four link words. On the half link (SHAPE
+  // bit 14) word q carries bits 63-16q:48-16q of the 64-bit frame in its bits 15:0, and the
+  // frame is kept in bits 63:0 here, so that crc8() over 127:8 gives its CRC-8 over 63:8.
+  function automatic [127:0] frame_of(input [127:0] link_words);
+    begin
+      if (shape[14])
+        frame_of = {64'd0, link_words[111:96], link_words[79:64], link_words[47:32],
+                    link_words[15:0]};
+      else frame_of = link_words;
+    end
+  endfunction
+
+  function automatic [127:0] words_of(input [127:0] frame);
+    begin
+      if (shape[14])
+        words_of = {16'd0, frame[63:48], 16'd0, frame[47:32], 16'd0, frame[31:16], 16'd0,
+                    frame[15:0]};
+      else words_of = frame;
+    end
+  endfunction
+
+  // NumPy frame with the anomaly bits of the chosen mode, as link words: field t picks bit
+  // t of the result with both fields at that mode
   function automatic [127:0] expected_frame(input integer index);
     integer t;
     reg [1:0] field;
     reg [2*DecModes-1:0] modes;
+    reg [127:0] frame;
     begin
-      expected_frame = expected[index];
+      frame = frame_of(expected[index]);
       modes = dec_anomaly[index];
       for (t = 0; t < 2; t = t + 1) begin
         field = anomaly_mode[2*t+:2];
-        expected_frame[116+t] = modes[2*field+t];
+        frame[(shape[14] ? 52 : 116)+t] = modes[2*field+t];
       end
-      expected_frame[7:0] = crc8(expected_frame);
+      frame[7:0] = crc8(frame);
+      expected_frame = words_of(frame);
     end
   endfunction
 
@@ -715,10 +754,21 @@ module tb_gate;
   // mask's settings file, the anomaly mode included unless +ANOMALY_MODE names one, and
   // SHAPE with DEAD_MASK0 to DEAD_MASK7 in one transfer before ANOMALY_MODE. The frames
   // are compared with the mask's own lines of the expected files.
+  //
+  // +FORMAT_SET=<name> runs the NumPy format set of that name in the same way, with SHAPE
+  // (its LATENT_BITS and LINK_HALF among the fields) and DEAD_MASK, 0 unless the set masks
+  // channels, written before ANOMALY_MODE. On the half link the four 32-bit words of each
+  // frame are compared, so bits 31:16 must be 0.
   initial begin
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
     reset_only = $test$plusargs("RESET_ONLY");
     mask_set = $value$plusargs("MASK_SET=%s", mask_name) && !reset_only;
+    format_set = $value$plusargs("FORMAT_SET=%s", format_name) && !reset_only;
+    own_settings = mask_set || format_set;
+    if (mask_set && format_set) begin
+      $display("TEST FAILED gate: MASK_SET and FORMAT_SET both given");
+      $finish;
+    end
     if (!$value$plusargs("MASK_CASES=%s", mask_cases)) mask_cases = "mask";
     case_frames = CaseFrames;
     first_line = 0;
@@ -748,6 +798,26 @@ module tb_gate;
       first_line = mask_index * case_frames;
       $display("gate: mask %0s of set %0s (%0d of %0d), DEAD_MASK %h, SHAPE %h", mask_name,
                mask_cases, mask_index + 1, mask_count, dead_mask, shape);
+    end else if (format_set) begin
+      $sformat(params_file, "params_%0s.hex", format_name);
+      $sformat(frames_file, "frames_%0s.hex", format_name);
+      $sformat(expected_file, "expected_%0s.txt", format_name);
+      $sformat(dec_params_file, "dec_params_%0s.hex", format_name);
+      $sformat(expected_dec_file, "expected_dec_%0s.txt", format_name);
+      $sformat(settings_file, "settings_%0s.txt", format_name);
+      read_settings(settings_file, settings_found, settings_enc_shifts, settings_dec_shifts,
+                    case_frames);
+      if (settings_found != 14 + (dead_mask != 0)) begin
+        $display("TEST FAILED gate: %0d settings in %0s, %0d wanted", settings_found,
+                 settings_file, 14 + (dead_mask != 0));
+        $finish;
+      end
+      if (case_frames < 1 || case_frames > CaseFrames) begin
+        $display("TEST FAILED gate: %0d frames in the set, at most %0d", case_frames, CaseFrames);
+        $finish;
+      end
+      $display("gate: format set %0s, SHAPE %h (W %0d, %0s link), DEAD_MASK %h", format_name,
+               shape, 6 - shape[13:11], shape[14] ? "half" : "full", dead_mask);
     end else begin
       params_file = "params.hex";
       frames_file = "frames.hex";
@@ -757,7 +827,7 @@ module tb_gate;
     end
     if (!$value$plusargs("FRAMES=%d", frames)) frames = case_frames;
     if (!$value$plusargs("ANOMALY_MODE=%d", mode_value))
-      mode_value = mask_set ? settings_mode : DefaultAnomalyMode;
+      mode_value = own_settings ? settings_mode : DefaultAnomalyMode;
     anomaly_mode = mode_value[3:0];
     decoder_enabled = anomaly_mode[1:0] != 2'd0 || anomaly_mode[3:2] != 2'd0;
     if (frames < 1 || frames > case_frames) begin
@@ -774,7 +844,7 @@ module tb_gate;
     if (reset_only) cycle_limit = 400;
     else
       cycle_limit = 7400 + 4 * frames + (decoder_enabled ? 4600 + SweptPolls * 2600 : 0) +
-          (mask_set ? 7200 : 0);
+          (own_settings ? 7200 : 0);
     if (!reset_only) begin
       load_cases();
       load_decoder_cases();
@@ -815,7 +885,7 @@ module tb_gate;
     $fflush();
 
     // SHAPE low byte first, then one row of the grid in each DEAD_MASK register
-    if (mask_set) begin
+    if (own_settings) begin
       mask_bytes = {shape[7:0], shape[15:8]};
       for (n = 0; n < 8; n = n + 1) mask_bytes = {mask_bytes[8*WriteBytes-9:0], dead_mask[8*n+:8]};
       register_write(RegShape, WriteBytes, mask_bytes);
@@ -880,7 +950,7 @@ module tb_gate;
     differing  = 0;
     for (n = 0; n < frames; n = n + 1) begin
       frame_expected = expected_frame(n);
-      if (frame_expected[117:116] !== expected[n][117:116]) differing = differing + 1;
+      if (frame_expected !== expected[n]) differing = differing + 1;
       if (first_word_cycle[n] < 0) begin
         error("no trigger frame");
         $display("  slot %0d", n);
@@ -898,6 +968,9 @@ module tb_gate;
     if (mask_set)
       $display("gate: mask %0s of set %0s, DEAD_MASK %h, SHAPE %h", mask_name, mask_cases,
                dead_mask, shape);
+    if (format_set)
+      $display("gate: format set %0s, SHAPE %h, %0s link, DEAD_MASK %h", format_name, shape,
+               shape[14] ? "half" : "full", dead_mask);
     $display("gate: anomaly mode %b, %0d of %0d frames with anomaly bits other than the distance bits",
              anomaly_mode, differing, frames);
     $display("gate: %0d of %0d trigger frames equal to NumPy, %0d cycles with unknown control outputs",
