@@ -140,20 +140,21 @@ module bz_dense_latent
   assign latents_in_use = in_use_mask(shape_q.latents);
   assign latent_used = latents_in_use[Latent];
 
-  // Lanes of the row in use that carry a convolution output. The others multiply a zero
-  // input, so their weights and select copies are neither checked nor reported.
+  // Lanes of each row that carry a convolution output. The others multiply a zero input,
+  // so their weights and select copies are neither checked nor reported.
+  logic [ConvOutSize-1:0][ConvRowOutputs-1:0] row_lanes_used;
   logic [ConvRowOutputs-1:0] lane_used;
-  logic [NumFilters-1:0] group_used;
 
   always_comb begin
-    for (int e = 0; e < ConvRowOutputs; e++) begin
-      lane_used[e] = latent_used &&
-          conv_lane_used(shape_q.conv_stride, shape_q.conv_filters, 32'(in_row_i), e);
-    end
-    for (int f = 0; f < NumFilters; f++) begin
-      group_used[f] = lane_used[f*ConvOutSize];
+    for (int r = 0; r < ConvOutSize; r++) begin
+      for (int e = 0; e < ConvRowOutputs; e++) begin
+        row_lanes_used[r][e] = latent_used &&
+            conv_lane_used(shape_q.conv_stride, shape_q.conv_filters, r, e);
+      end
     end
   end
+
+  assign lane_used = row_lanes_used[in_row_i];
 
   // working parameters of this latent
   logic [DenseInputs-1:0][WeightWidth-1:0] weight_words;
@@ -203,7 +204,7 @@ module bz_dense_latent
   logic [ConvRowOutputs-1:0][WeightWidth-1:0] row_weights;
   logic [ConvRowOutputs-1:0] row_errors;
   logic [ConvRowOutputs-1:0] row_errors_used;
-  logic [NumFilters-1:0] select_wrong;
+  logic [NumFilters-1:0][ConvOutSize-1:0] select_wrong;
 
   for (genvar f = 0; f < NumFilters; f++) begin : g_filter
     (* keep *) logic [ConvOutSize-1:0] select_q;
@@ -216,7 +217,9 @@ module bz_dense_latent
       end
     end
 
-    assign select_wrong[f] = select_q != row_onehot;
+    for (genvar r = 0; r < ConvOutSize; r++) begin : g_row
+      assign select_wrong[f][r] = select_q != (FirstRowSelect << r);
+    end
 
     for (genvar c = 0; c < ConvOutSize; c++) begin : g_column
       logic [WeightWidth-1:0] weight;
@@ -239,15 +242,29 @@ module bz_dense_latent
   end
 
   // weight parity report
+  logic [ConvOutSize-1:0] row_select_error;
+  logic [ConvOutSize-1:0] row_weight_error;
   logic select_error_used;
   logic weight_error_used;
   logic [InputIndexWidth-1:0] error_input;
   logic [WordIndexWidth-1:0] error_word;
   bz_param_hit_t weight_hit;
 
+  // The row arrives late and reaches the events output without a register, so both
+  // checks are made for every row from registered state and the row only selects one.
+  always_comb begin
+    for (int r = 0; r < ConvOutSize; r++) begin
+      row_weight_error[r] = |(row_errors & row_lanes_used[r]);
+      row_select_error[r] = 1'b0;
+      for (int f = 0; f < NumFilters; f++) begin
+        row_select_error[r] |= select_wrong[f][r] && row_lanes_used[r][f*ConvOutSize];
+      end
+    end
+  end
+
   assign row_errors_used = row_errors & lane_used;
-  assign select_error_used = in_valid_i && (|(select_wrong & group_used));
-  assign weight_error_used = in_valid_i && (|row_errors_used);
+  assign select_error_used = in_valid_i && row_select_error[in_row_i];
+  assign weight_error_used = in_valid_i && row_weight_error[in_row_i];
   assign error_input = InputIndexWidth'(first_set_index(FirstSetWidth'(row_errors_used)));
   assign error_word = {
     error_input[InputIndexWidth-1-:FilterWidth], in_row_i, error_input[ColumnWidth-1:0]
