@@ -369,7 +369,9 @@ lane l with l div 4 < F at stride 2, and lane l < 12F in steps 1 to 3 at stride 
 errors and row select copies are masked before the suspect bit, the report and the
 parity-hit event, and a slice not in use masks all of them and its bias as well. The
 product, sum, accumulator and output registers keep their parity check in every slice
-and every shape.
+and every shape. Because ``in_row_i`` arrives late in the cycle and the parity events leave the slice
+without a register, the masked weight and select checks are formed for each of the
+four rows from registered state, and ``in_row_i`` only picks one of the four results.
 
 The copy ``u_shape`` also holds LATENT_BITS. The bounds of the W-bit range (the mask
 of the bits from W-1 up, the largest and the smallest value, each sign-extended to six
