@@ -20,16 +20,32 @@ Targets and sign-off
        the 16 dense slices are timed only without wires by ``make synth`` (+4.60 ns
        setup before placement, in a capture lane's merged stage, and -0.61 ns hold
        before the clock tree).
+   * - Dense latent slack after layout below the layer-shape figure
+     - The worst setup path of ``make pnr PNR_BLOCK=bz_dense_latent`` runs from the
+       row input ``in_row_i`` through the weight-parity and select checks to
+       ``events_o``, without a register. It had +0.49 ns at the slow corner on the
+       layer-shape RTL and must not get longer. With the W-bit saturation it had
+       +0.39 ns (28,177 cells, hold +0.47 and +0.196 ns). The checks are now formed
+       for every row from registered state and the row only selects one, which raised
+       the path's slack before placement from +2.19 to +2.83 ns and after detailed
+       placement from +0.89 to +1.37 ns. Hold repair at the clock tree then puts two
+       delay cells on ``in_row_i[0]``, whose input hold budget is 0.2 ns against a
+       clock arriving about 0.6 ns late at the fast corner, and that layout stood at
+       +0.31 ns after global routing. The target is missed after these two attempts.
+       Registering the events would change the unit's cycle table, and the input
+       hold budget is a constraint of the block, which is not relaxed.
    * - Drivers over the fanout limit and thin hold margin in the layouts
      - Every block of ``make pnr`` that was routed on this revision or the layer-shape
        revision has no slew or capacitance violation, but drivers remain over the
        platform's fanout limit of 8: 1 in the latency buffer, 1 in the capture lane, 33
-       in the mask stage, 64 in the convolution's filter unit, 129 in the dense latent,
+       in the mask stage, 64 in the convolution's filter unit, 127 in the dense latent,
+       42 in the framer,
        105 in the scorer, 45 in the transposed-convolution filter, 183 in the
        activation delay, 37 in the error stage and 287 in the decoder's dense group.
        The worst hold slack at the fast corner is positive everywhere but at or below
-       the flow's 0.2 ns repair margin in most blocks, +0.17 ns in the latency buffer
-       and +0.15 ns in the capture lane. The error stage, the scorer, the activation
+       the flow's 0.2 ns repair margin in most blocks, +0.17 ns in the latency buffer,
+       +0.15 ns in the capture lane, +0.196 ns in the dense latent and +0.198 ns in the
+       framer. The error stage, the scorer, the activation
        delay, the convolution's filter unit, the dense latent and the
        transposed-convolution filter were laid out on the layer-shape RTL, which this
        revision does not change in those units; the other blocks on this revision.
@@ -40,8 +56,24 @@ Targets and sign-off
        rather than loaded over I2C, only the settings of the case set and CTRL are
        written and STATUS is read over I2C, and the readout link, fast commands and
        upsets are not exercised at gate level. On this revision's netlist the frame
-       test ran one mask group (eight random channels in the reset shape, 120
-       frames), not the plain set of 200 frames.
+       test ran 80 frames of one half-link format set (16 latents of 2 bits), not the
+       plain set of 200 frames. That netlist was synthesized before the dense latent's
+       weight and select checks were formed per row. A Yosys equivalence check of the
+       slice before and after that change, run by hand and not a make target, proved
+       every point equal.
+   * - Top-level tests on seeds 2 to 6 run in part
+     - Of the 330 runs of ``make seeds SEEDS="2 3 4 5 6"`` on this revision, 89 ran and
+       passed: 17 tests on all five seeds (format_vectors, half_latency, link_change,
+       the mask, decoder, scrub and upset tests with the longest runs, and two of the
+       full-load tests), half_training on three seeds and one more full-load run. The
+       other 241 runs, among them half_setup, format_refused, format_compat,
+       format_copy_upset and half_parity_upset, were not run. The last two passed on
+       seeds 2 and 3 in their own runs before integration.
+   * - Long campaign on the half link not run
+     - ``make campaign-long`` now runs seeds 101 and 103 on the half link. It has not
+       been run on this revision, so the four-seed figure of the README is of the
+       dead-channel mask revision and no long campaign has run on the half link.
+       ``top-campaign`` in ``make ci`` runs the full link only.
    * - ``make ci`` run time
      - ``.ci/run`` passes from a clean clone with an empty HOME in 35 minutes 3
        seconds (2,103 s, 230 CPU minutes in the targets) on an 8-core machine with one
@@ -177,6 +209,23 @@ Design weaknesses
        frames all fall in the configuration state. The set-up procedure of the
        specification requires the write and the link reset after every hard reset and
        every change of LINK_HALF, and ``top-half_setup`` follows it.
+   * - Suspect count on the half-link tests bounded, not predicted
+     - The testbench knows the cycle in which a CTRL write takes effect only within the
+       I2C transfer, so the model's configuration state spans the whole transfer.
+       ``top-half_latency``, ``top-link_change`` and ``top-half_setup`` therefore hold
+       SUSPECT_FRAMES to the suspect frames seen at the port, at least one and at most
+       the model's bound, and require the suspect bit to change exactly once in the
+       right direction across each state change. The raw-suspect bit of records whose
+       slot falls inside such a transfer is not checked.
+   * - Latent register flips in one cycle of the slot
+     - ``top-half_parity_upset`` flips the latent registers in cycle 13 of a slot only,
+       where the register is known to hold that slot's latent. A flip in another cycle
+       is not exercised at the top level.
+   * - Testbench bring-up after traffic
+     - ``bring_up_shape`` and ``prepare`` drive the reset low without telling the
+       environment, so a test that calls them while frames arrive must first call
+       ``env.hard_reset``. The register model's sticky flags do not follow the chain
+       model's DROP flag, so tests that check sticky flags pass the model's flags in.
    * - Mutants first stopped by a design assertion
      - M64, M65 and M66 in the mask stage first fire the stage's own ``a_masked``
        assertion in ``unit-capture``. With assertions off, the testbench's reference

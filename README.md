@@ -10,8 +10,10 @@ latents, and its squared reconstruction error can set the anomaly bits in place 
 distance score or together with it. The network's shape (convolution stride and
 filters, latents in use, decoder filters) is programmable within the built arrays at
 the same schedule. Dead channels can be masked, and a masked channel's activation is
-then the rounded mean of its live neighbors. Control state is triplicated, parameters
-are scrubbed from SECDED golden copies, and datapath registers carry parity.
+then the rounded mean of its live neighbors. For a trigger link of half the bandwidth
+the latent width can be set from 2 to 6 bits and the frames sent as 64 bits in four
+16-bit words. Control state is triplicated, parameters are scrubbed from SECDED
+golden copies, and datapath registers carry parity.
 
 ```
              fe_* (192 b / cycle)
@@ -76,6 +78,15 @@ are scrubbed from SECDED golden copies, and datapath registers carry parity.
   before the convolution and the decoder's error, and it adds nothing to the energy
   sum. The latency buffer keeps its raw value. The capture lanes merge two stages to
   make room for the mask stage, so every later cycle is unchanged.
+- Selectable latent widths in SHAPE: LATENT_BITS sets every latent to W = 2 to 6 bits,
+  saturated by the dense layer to the signed W-bit range and read sign-extended by the
+  scorer and the decoder, and LINK_HALF selects the half link, whose 64-bit frames
+  (CRC-8 over bits 63:8, alignment and PRBS-7 training payloads) go out as four 16-bit
+  words on `trig_data_o[15:0]` with bits 31:16 at 0. The latents are packed W bits
+  apart into 96 bits on the full link and 32 on the half link, a format that does not
+  fit is refused, and the framer takes the format once per slot from its own
+  triplicated copy. The reset value of SHAPE and every value that the previous
+  register map accepted keep their meaning, and the latency stays 32 cycles.
 
 The ports, formats, registers and error behaviour are specified in
 `doc/interface.rst`. The unit structure and internal timing are in `doc/design.rst`,
@@ -106,13 +117,13 @@ with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree with
 | `make unit-<name>` | one unit test in `dv/unit/<name>` (`unit-mask` checks the interpolation for every neighbor count and sum) |
 | `make top-build`, `make top-<name>` | the top-level testbench and one of its tests; the build first lists every flop and memory of the elaborated design as upset targets |
 | `make top-campaign` | random single upsets of flops and SRAM bits under full traffic, every frame and record against the model |
-| `make campaign-long` | the same on seeds 101 to 104 with 1,500 upsets each, seeds 103 and 104 in the layer shape 0x0371 and seeds 102 and 104 with 18 channels masked, outside `make ci` |
+| `make campaign-long` | the same on seeds 101 to 104 with 1,500 upsets each, seeds 103 and 104 in the layer shape 0x0371, seeds 102 and 104 with 18 channels masked and seeds 101 and 103 on the half link with the widest latents that fit (2 bits for 16 latents, 4 bits for eight), outside `make ci` |
 | `make seeds SEEDS="2 3 4 5 6"` | every top-level test on more seeds, outside `make ci` |
 | `make accuracy` | latents of the RTL against the floating-point network |
 | `make top-full_load_enc0` to `enc3`, `make top-full_load_dec0` to `dec3` | every parameter word of both stores loaded and read back over I2C at 1 Mbit/s, split by address range into eight tests that run side by side |
 | `make mutant-<id>`, `make mutants` | one-line RTL faults against the tests that should catch them (`dv/mutants`) |
 | `make synth` | synthesis to SG13G2 cells mapped for delay at 64 MHz, the triplication check, design-rule repair and pre-placement timing per unit (OpenROAD); `SYNTH_TOP=<unit>` times one unit alone |
-| `make gate` | the netlist of `make synth` in Icarus from X with the project's SRAM models: control outputs known after reset (`GATE_ARGS=+RESET_ONLY`), or the four shifts and the run request over I2C at 1 Mbit/s and the 200 NumPy frames of `dv/tests/cases` compared on the trigger link (`GATE_ARGS=+FRAMES=<n>` takes fewer, `+MASK_SET=<mask>` runs one mask group of the NumPy mask set named by `+MASK_CASES=<set>`, `mask` when not given, with its settings and DEAD_MASK written over I2C); `GATE_NETLIST` names another netlist |
+| `make gate` | the netlist of `make synth` in Icarus from X with the project's SRAM models: control outputs known after reset (`GATE_ARGS=+RESET_ONLY`), or the four shifts and the run request over I2C at 1 Mbit/s and the 200 NumPy frames of `dv/tests/cases` compared on the trigger link (`GATE_ARGS=+FRAMES=<n>` takes fewer, `+MASK_SET=<mask>` runs one mask group of the NumPy mask set named by `+MASK_CASES=<set>`, `mask` when not given, with its settings and DEAD_MASK written over I2C, `+FORMAT_SET=<set>` one of the NumPy format sets with its SHAPE written over I2C); `GATE_NETLIST` names another netlist |
 | `make gate-rtl` | the testbench of `make gate` on the RTL in Verilator, to check the testbench itself |
 | `make pnr` | place and route of single blocks with the OpenROAD flow, `PNR_BLOCK` picks them |
 
@@ -154,6 +165,7 @@ also 20 %, and a port with logic on both sides half the period.
 | `bz_scorer` | whole unit | 20,111 |
 | `bz_conv_filter` | filter unit 1 of eight, with both selects of the stride | 32,033 |
 | `bz_dense_latent` | one of the 16 latents | 33,439 |
+| `bz_trig_framer` | whole unit, with its format copy and the half-link frame | 4,113 |
 | `bz_dec_dense_group` | one of the eight filter groups of the decoder's dense layer | 88,439 |
 | `bz_dec_tconv_filter` | one of the eight filters of the transposed convolution, without the sum across filters | 18,433 |
 | `bz_dec_error` | whole unit | 14,836 |
@@ -161,53 +173,60 @@ also 20 %, and a port with logic on both sides half the period.
 
 ## Release
 
-Release 1.0 is the design without the decoder. The revision before this one added the
-decoder, its weight store and the reconstruction score, and the next one the
-programmable layer shapes, with the decoder's activation delay rebuilt as entries
-written in turn. This revision adds dead-channel masking and merges two stages of
-each capture lane. Layout figures marked "layer-shape revision" or "on the layer-shape
-RTL" in the table below were measured on that RTL, which this revision does not change
-in those units, and have not been repeated on this revision. Every other figure was
-measured on this revision's RTL.
+Release 1.0 is the design without the decoder. Later revisions added the decoder with
+its weight store and reconstruction score, then the programmable layer shapes, then
+dead-channel masking. This revision adds the selectable latent widths and the half
+link, in the register file, the dense latent and the framer. Layout figures marked
+"layer-shape revision" or "on the layer-shape RTL" and those of the latency buffer,
+the capture lane and the mask stage were measured on earlier RTL. This revision
+changes none of those units' source files, only the package they share, and their
+synthesized sizes moved by at most 0.4%. The layouts of the dense latent and the
+framer were measured on this revision's RTL, the dense latent's before its last change
+(see the table). Every other figure was measured on this revision's RTL.
 
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| latency, word 3 to trigger word 0 | 32 cycles on every frame of every top-level test, in every anomaly mode and in 17 layer shapes (54,927 frames in `top-shape_latency`) and with six dead-channel masks, the whole grid masked among them (39,419 frames in `top-mask_latency`) | 32 cycles, every frame | `make top-latency`, `make top-sustained`, `make top-dec_latency`, `make top-shape_latency`, `make top-mask_latency` |
-| throughput | one frame per slot over 5,000 slots in distance mode and 5,200 slots in the reconstruction, either and both modes, over at least 2,000 slots in each of six shapes, and over 2,000 slots with each of five masks in the reset shape and at stride 1, none lost | one frame per slot | `make top-sustained`, `make top-dec_latency`, `make top-shape_latency`, `make top-mask_latency` |
+| latency, word 3 to trigger word 0 | 32 cycles on every frame of every top-level test, in every anomaly mode and in 17 layer shapes (54,927 frames in `top-shape_latency`) and with six dead-channel masks, the whole grid masked among them (39,419 frames in `top-mask_latency`), and on the half link in three formats (17,414 frames in `top-half_latency`, each in cycles 32 to 35 of its slot) | 32 cycles, every frame | `make top-latency`, `make top-sustained`, `make top-dec_latency`, `make top-shape_latency`, `make top-mask_latency`, `make top-half_latency` |
+| throughput | one frame per slot over 5,000 slots in distance mode and 5,200 slots in the reconstruction, either and both modes, over at least 2,000 slots in each of six shapes, over 2,000 slots with each of five masks in the reset shape and at stride 1, and over 2,011 to 2,031 slots in each of three half-link formats (16 latents of 2 bits, 5 of 6 bits, 8 of 4 bits at stride 1), none lost | one frame per slot | `make top-sustained`, `make top-dec_latency`, `make top-shape_latency`, `make top-mask_latency`, `make top-half_latency` |
 | scrub round, word 0 to word 0 | at most 2,560 cycles in both stores, proved for every input sequence with the store enabled | at most 2,560 cycles | `make formal-scrub`, `make formal-scrub_decoder`, `make unit-store` |
 | random single upsets, CI seed | 800 upsets with the decoder enabled (374 in flops, 426 in SRAM) over 111,747 flop bits in 12,850 registers and 331,520 SRAM bits, 146 of them in the decoder and 93 in its store: no unflagged frame or record in 46,658 frames and 9,357 records, no trigger frame failing CRC-8, 32 cycles on every frame, all 269 upset parameter words repaired (137 of them decoder words), the slowest in 2,250 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
-| random single upsets, four seeds | 6,000 upsets with the decoder enabled on seeds 101 to 104, 1,500 each, seeds 103 and 104 in the shape 0x0371 (stride 1, two filters, eight latents, four decoder filters) and seeds 102 and 104 with 18 channels masked (DEAD_MASK 0x910420881D08428B): no unflagged frame or record in 346,553 frames and 69,438 records, no trigger frame failing CRC-8, all 2,119 upset parameter words repaired (707 of them words that the shape does not read), the slowest in 2,370 cycles | as above | `make campaign-long` |
+| random single upsets, four seeds | dead-channel mask revision, not repeated on this revision or on the half link: 6,000 upsets with the decoder enabled on seeds 101 to 104, 1,500 each, seeds 103 and 104 in the shape 0x0371 (stride 1, two filters, eight latents, four decoder filters) and seeds 102 and 104 with 18 channels masked (DEAD_MASK 0x910420881D08428B): no unflagged frame or record in 346,553 frames and 69,438 records, no trigger frame failing CRC-8, all 2,119 upset parameter words repaired (707 of them words that the shape does not read), the slowest in 2,370 cycles | as above | `make campaign-long` |
 | decoder words and datapath registers upset | 13 working words (EW, EB, TW, TB and all four RTHR words) and 240 decoder datapath registers upset with the decoder enabled: every one of 38 frames that read a failing word flagged, every word repaired in at most 14 cycles, 239 of the register upsets hit parity, each with a flagged frame, and the test requires a hit for every flagged frame and a flag for every hit; a golden single and double error in the decoder store counted in DEC_GOLDEN_CORRECTED and DEC_GOLDEN_UNCORRECTABLE and logged in DEC_BAD_ADDR with the encoder counters unchanged; the same upsets with the decoder disabled flag and count nothing | every frame that used a failing word or register flagged, the word repaired within 2,560 cycles, nothing flagged or counted with the decoder disabled | `make top-dec_param_upset` |
 | directed upsets of the trigger frame words | all 384 bits of the three copies of the four frame-word registers flipped one at a time, each word in every cycle of its frame: every one of 10,811 frames equal to the model with a good CRC-8 and no suspect bit, TMR_CORRECTED +384 | every upset outvoted, no frame changed | `make top-framer_word_upset` |
-| latents within 1 LSB of the float network | 100.00% of 160,000 latents in the reset shape, 100.00% of 160,000 at stride 1 with two filters and 16 latents, 100.00% of 80,000 at stride 2 with four filters and eight latents, 100.00% of 160,000 in the reset shape with eight channels masked (10,000 frames each; the float encoder takes the same interpolated grid), every RTL latent equal to the NumPy integer encoder | at least 99% | `make accuracy` |
+| latents within 1 LSB of the float network | 100.00% of 160,000 latents in the reset shape, 100.00% of 160,000 at stride 1 with two filters and 16 latents, 100.00% of 80,000 at stride 2 with four filters and eight latents, 100.00% of 160,000 in the reset shape with eight channels masked (10,000 frames each; the float encoder takes the same interpolated grid), and on the half link 100.00% of 160,000 latents of 2 bits (SHAPE 0x67FF, DENSE_SHIFT 14, values -2 to 1, 10.7% at the top of the range) and 100.00% of 80,000 latents of 4 bits (SHAPE 0x577F, DENSE_SHIFT 12, 1.3% and 1.7% at the two ends) against a float encoder clamped to the same range; every RTL latent equal to the NumPy integer encoder | at least 99% | `make accuracy` |
 | decoder against the NumPy integer model | every rebuilt activation and every err of 10,000 accuracy frames and of the fixed vector set equal, anomaly bits right in all four modes with thresholds just below and at the error | every value equal | `make accuracy`, `make top-dec_vectors`, `make top-dec_full_scale` |
 | rebuilt activations within 1 LSB of the float decoder fed the same latents | 100.00% of 640,000 rebuilt activations (10,000 frames); both reconstruction bits agree with the float decoder on 99.83% of the frames | reported, no target | `make accuracy` |
 | layer shapes against the NumPy integer model | 640 vectors in four shapes (stride 1 with two filters and 16 latents, stride 1 with one filter, stride 2 with four filters and eight latents, one latent, decoder filters 8, 3, 6 and 1) equal to NumPy in every output, the stride-1 sets with non-zero activations everywhere and random non-zero step-0 dense words | every value equal | `make top-shape_vectors` |
 | refused and changed shapes | the six SHAPE values of stride 1 with three to eight filters refused with REFUSED and SHAPE_REFUSED, SHAPE writes in the run state refused with REFUSED alone, REFUSED_WRITES 9 for 9 refusals; three shapes in turn under traffic, every frame in flight across a change suspect (1,252 slots), 4,451 run-state slots clean, none lost | as specified | `make top-shape_refused`, `make top-shape_change` |
 | upsets in words that a shape reads and does not read | 21 upsets in unread words (step-0 dense words at stride 1, latents, lanes and filters not in use, MEAN and IV, decoder groups past DEC_FILTERS): 32,254 frames equal to the model, none suspect, PARITY_HITS and DEC_PARITY_HITS unchanged, the slowest repaired in 2,338 cycles; 8 upsets in filter-0 and filter-1 words at stride 1: every one of 17 frames that read a failing word suspect, repaired in at most 12 cycles; 126 flips of the 42 new shape copies: TMR_CORRECTED +126, no frame changed or suspect; a reduced shape loaded with zeros in its unread words: counters, BAD_ADDR and DEC_BAD_ADDR see exactly the injected faults over 106,204 cycles | unread words never flag, read words always flag, every word repaired within 2,560 cycles | `make top-shape_unread_upset`, `make top-shape_stride1_upset`, `make top-shape_copy_upset`, `make top-shape_zero_load` |
+| latent widths and the half link against the NumPy integer model | 1,160 vectors in seven formats, the reset format, 16 latents of 4 bits on the full link and on the half link 16 of 2 bits, 10 of 3, 8 of 4, 6 of 5 and 5 of 6 bits (the last at stride 1 with nine channels masked): every link word, latent, anomaly bit, energy sum, rebuilt activation and err equal to NumPy, 800 vectors on the half link with bits 31:16 at 0 | every value equal | `make top-format_vectors` |
+| refused formats and earlier SHAPE values (review finding F1) | VERSION 0x05; 30 SHAPE values written in the configuration state, the 13 legal ones read back as written, the 21 refused (one latent past the half link's 32-bit field at every W, LATENT_BITS 5 to 7 on both links, 0xFC1B, 0x7FFF, two causes in one value) each counted once with REFUSED and SHAPE_REFUSED and SHAPE kept, four run-state writes refused with REFUSED alone; seven earlier values and the four earlier NumPy sets accepted unchanged, read back and equal to the model or NumPy on the full link in the reset format (640 vectors, 85,977 frames), SHAPE 0x07FF after a hard reset on the half link | as specified | `make top-format_refused`, `make top-format_compat`, `make top-shape_refused`, `make unit-slowctrl` |
+| half-link training, link changes and set-up (review finding F2) | 8 link resets on the half link, 4 of them restarting a training, 29 alignment and 67 PRBS frames as specified; five runs changing the link in turn with a link reset after each: 19,239 frames, every one decoded in exactly one width, none mixed or undecodable, the frames across each change and in the configuration state suspect, 700 clean data frames in each run; after a hard reset, a half-link SHAPE write and a link reset, every one of 2,399 frames from the first training frame on decoded on the half link | as specified | `make top-half_training`, `make top-link_change`, `make top-half_setup` |
+| upsets of the format copies and the latent registers on the half link | 720 single flips of the framer's format copy, LATENT_BITS in the 16 latents' shape copies and SHAPE bits 14:11 of the register file in three formats: TMR_CORRECTED +720, all 35,756 frames and 2,326 records equal to the model and none suspect, SHAPE unchanged; 64 data and parity flips of the 16 latent registers on the half link: exactly the 64 owning frames suspect, PARITY_HITS and SUSPECT_FRAMES +64 | every upset outvoted, every parity hit flagged | `make top-format_copy_upset`, `make top-half_parity_upset` |
 | dead-channel masks against the NumPy integer model | 1,920 vectors with eight masks (corners, edges, masked channels in rows 1, 3 and 5 and in rows 2, 4 and 6, adjacent pairs, a channel with no live neighbor, a whole row, eight random channels) in the reset shape and at stride 1 with two filters, every latent, anomaly bit, energy sum, rebuilt activation and err equal to NumPy, every neighbor count from 0 to 4 present; a shower run of 2,404 frames with three dead and three saturated channels masked, every frame and record equal to the model, the masked saturated channels gone from the energy sum in 1,950 frames and their raw values kept in all 132 records | every value equal | `make top-mask_vectors`, `make top-mask_shower` |
 | interpolation of a masked channel | every sum S for every count of live neighbors n from 0 to 4 (S up to 1,020) equal to (2S + n) div (2n), and every lane's output checked against a reference with true division under random masks | every value equal | `make unit-mask`, `make unit-capture` |
-| DEAD_MASK writes, readback and copies | VERSION 0x04; every DEAD_MASK register taken and read back in the configuration state; 18 writes in the run state refused with REFUSED alone, REFUSED_WRITES +18, the mask unchanged; 36 flips of the three copies of the capture's mask copy under traffic, TMR_CORRECTED +36, all 8,964 frames and 422 records equal to the model and none suspect | as specified | `make top-mask_refused`, `make top-mask_copy_upset`, `make unit-slowctrl` |
+| DEAD_MASK writes, readback and copies | VERSION 0x05; every DEAD_MASK register taken and read back in the configuration state; 18 writes in the run state refused with REFUSED alone, REFUSED_WRITES +18, the mask unchanged; 36 flips of the three copies of the capture's mask copy under traffic, TMR_CORRECTED +36, all 8,964 frames and 422 records equal to the model and none suspect | as specified | `make top-mask_refused`, `make top-mask_copy_upset`, `make unit-slowctrl` |
 | parity upsets of the capture registers (review finding N1) | 46 flips of the input, energy, activation, raw-delay and raw registers of a lane and the mask stage's hold and output registers, at words 0, 1 and 3 of a slot and in the activation register while it holds the next slot's word 0: of 593 slots judged, exactly the 46 owning slots suspect, raw suspect in the records of the 23 accepted owners only, PARITY_HITS +46 | every hit flags exactly the owning slot | `make top-mask_parity_upset`, `make unit-capture` |
 | line and branch coverage of the RTL | 97.9% of Verilator's points (833 of 851) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
 | cover points of the test plan | 290 of 290 hit, none of the 290 points named in `doc/test_plan.rst` missing from the data | every point hit | `make ci` (coverage-report) |
 | mutants killed | 57 of 58 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; the eight rows M59 to M66 over the lines of the dead-channel mask and the two replacement rows M57 and M58 all killed; M20 and M27 left the table with the merged lane stages, after M03, M21, M25, M29, M34 and M44 | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
 | `make ci` run time | 140 targets passed, 0 failed, in 35 minutes 3 seconds (2,103 s, 230 CPU minutes in the targets) from a clean clone with an empty HOME on a machine of 8 cores, with one layout of four cores running beside it; the landing check of this revision's RTL passed in 32 minutes 19 seconds (1,939 s), with nothing recorded of what else ran on the machine | about 30 minutes | `.ci/run` |
-| top-level tests on more seeds | every one of the 57 top-level tests passes on each of seeds 2 to 6 (285 runs, 301 CPU minutes) | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
-| triplicated bits kept as three flops | all 4,478 bits of 511 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the capture's mask and quarter copies included | every bit | `make synth` |
-| synthesized size | 1,113,370 cells of which 21 are SRAM macros, 16.40 mm2 of standard cells; encoder dense layer 336,979, decoder dense layer 301,972, convolution 147,830, transposed convolution 135,340, capture with the mask stage 53,044, readout 30,697, weight stores 25,047 (encoder) and 24,241 (decoder), scorer 15,904, activation delay 12,633, error stage 10,133, framer 3,584; 25 minutes and 5.1 GB | | `make synth` |
-| setup slack at 64 MHz, slow corner, before placement | +4.60 ns after design-rule repair, without wires or clock tree, in a capture lane's merged pedestal-to-threshold stage (quarter copy through the word select, the gain multiply and the threshold compare to the energy register's parity); the golden SRAM read paths +5.50 ns, the convolution +7.88 ns; hold -0.61 ns before the clock tree | no negative slack | `make synth` |
+| top-level tests on more seeds | 89 of the 330 runs of the 66 top-level tests on seeds 2 to 6 run, all passed: format_vectors, half_latency and link_change among the 17 tests run on all five seeds, half_training on three; the other 241 runs were not run on this revision (`doc/known_issues.rst`). On the dead-channel mask revision all 57 tests passed on each seed | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
+| triplicated bits kept as three flops | all 4,534 bits of 512 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the framer's format copy and the capture's mask and quarter copies included | every bit | `make synth` |
+| synthesized size | 1,115,022 cells of which 21 are SRAM macros, 16.42 mm2 of standard cells; encoder dense layer 338,173, decoder dense layer 301,972, convolution 147,830, transposed convolution 135,340, capture with the mask stage 52,840, readout 30,697, weight stores 25,047 (encoder) and 24,241 (decoder), scorer 15,922, activation delay 12,633, error stage 10,144, framer 4,113; 82 minutes and 5.1 GB beside other builds, on this revision's RTL before the dense latent's per-row checks | | `make synth` |
+| setup slack at 64 MHz, slow corner, before placement | +4.68 ns after design-rule repair, without wires or clock tree, in a capture lane's merged pedestal-to-threshold stage (quarter copy through the word select, the gain multiply and the threshold compare to the energy register's parity); the golden SRAM read paths +5.50 ns, the convolution +7.88 ns, the framer +9.68 ns (from its triplicated `u_upcoming` register to frame word 3), and its cycle-30 request path from the encoder's result select through the latent packing and the CRC-8 tree to frame word 3 4.63 ns long with +10.76 ns; hold -0.61 ns before the clock tree | no negative slack | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
-| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on this revision's netlist | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
-| trigger frames of the gate-level netlist from X | 120 of 120 frames equal to NumPy in all 128 bits with eight channels masked (DEAD_MASK 0x02482800C2000000, the random mask group of the NumPy mask set, decoder enabled in ANOMALY_MODE 0x1, 59 frames with anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 21,362 cycles in 3,411 s of Icarus with 3.9 GB beside other runs; 120 of 120 frames of the group with a channel without live neighbors at stride 1 with two filters (`+MASK_SET=isolated +MASK_CASES=mask_s1f2k16`, SHAPE 0x07F1) in 3,092 s; decoder revision: 200 of 200 frames of the plain set | every frame equal, 32 cycles on every frame | `make gate GATE_ARGS="+MASK_SET=random +FRAMES=120"` |
+| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on the netlist of this revision's RTL before the dense latent's per-row checks | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
+| trigger frames of the gate-level netlist from X | half link on this revision's netlist (before the dense latent's per-row checks): 80 of 80 frames of the format set of 16 latents of 2 bits (`+FORMAT_SET=half_w2k16`, SHAPE 0x67FB, ANOMALY_MODE 0x9, 22 frames with anomaly bits other than the distance bits) equal to NumPy in all four 32-bit words, bits 31:16 at 0, word 0 32 cycles after word 3, no unknown control output, in 6,498 s of Icarus with 3.9 GB beside other runs; dead-channel mask revision: 120 of 120 frames equal to NumPy in all 128 bits with eight channels masked (DEAD_MASK 0x02482800C2000000, the random mask group of the NumPy mask set, decoder enabled in ANOMALY_MODE 0x1, 59 frames with anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 21,362 cycles in 3,411 s of Icarus with 3.9 GB beside other runs; 120 of 120 frames of the group with a channel without live neighbors at stride 1 with two filters (`+MASK_SET=isolated +MASK_CASES=mask_s1f2k16`, SHAPE 0x07F1) in 3,092 s; decoder revision: 200 of 200 frames of the plain set | every frame equal, 32 cycles on every frame | `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS="+MASK_SET=random +FRAMES=120"` |
 | layout of a capture lane at 64 MHz, merged stages and quarter select | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.68 ns slow and +4.45 ns fast, hold +0.50 and +0.15 ns, 3,420 cells; 1 driver over the fanout limit of 8; the worst path runs from a pedestal word through the merged pedestal-to-threshold stage to the energy register | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_capture_lane` |
 | layout of the capture's mask stage at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +1.53 ns slow and +5.91 ns fast, hold +0.57 and +0.22 ns, 17,387 cells; 33 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_capture_mask` |
 | layout of the latency buffer at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.53 ns slow and +6.50 ns fast, hold +0.57 and +0.17 ns, 7,462 cells and 17 SRAM macros, in 23 minutes; 1 driver over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
 | layout of the scorer at 64 MHz, with the shape copy | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.10 ns slow and +3.91 ns fast, hold +0.47 and +0.19 ns, 21,469 cells; 105 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_scorer` |
 | layout of the convolution's filter unit 1 at 64 MHz, with the stride selects, placed at 30 % utilization | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.72 ns slow and +4.01 ns fast, hold +0.48 and +0.20 ns, 25,799 cells, in 96 minutes; 64 drivers over the fanout limit of 8 (on the layer-shape RTL, which this revision does not change in the convolution) | as above | `make pnr PNR_BLOCK=bz_conv_filter` |
-| layout of a dense latent at 64 MHz, with the shape logic | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +0.49 ns slow and +3.01 ns fast, hold +0.48 and +0.20 ns, 28,305 cells, in 78 minutes; 129 drivers over the fanout limit of 8 (on the layer-shape RTL, unchanged since) | as above | `make pnr PNR_BLOCK=bz_dense_latent` |
+| layout of a dense latent at 64 MHz, with the shape logic and the W-bit saturation | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +0.39 ns slow and +2.96 ns fast, hold +0.47 and +0.196 ns, 28,177 cells, in 53 minutes; 127 drivers over the fanout limit of 8; the worst path runs from `in_row_i` to `events_o` with 0.10 ns less slack than the +0.49 ns of the layer-shape RTL, a missed target (`doc/known_issues.rst`); measured before the row checks were formed per row, whose layout was not finished | no negative slack, and the worst path no longer than +0.49 ns slack | `make pnr PNR_BLOCK=bz_dense_latent` |
+| layout of the framer at 64 MHz, with the format copy and the half-link frame | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.17 ns slow and +5.97 ns fast, hold +0.35 and +0.198 ns, 4,433 cells, in 18 minutes; 42 drivers over the fanout limit of 8 | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_trig_framer` |
 | layout of the decoder's activation delay at 64 MHz, entries written in turn, hold repaired to 0.2 ns | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.32 ns slow and +6.40 ns fast, hold +0.47 and +0.19 ns, 17,566 cells; 183 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_act_delay` |
 | layout of the decoder's error stage at 64 MHz | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.31 ns slow and +6.01 ns fast, hold +0.46 and +0.19 ns, 14,490 cells, in 130 minutes; 37 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_error` |
 | layout of a transposed-convolution filter of the decoder at 64 MHz, with its shape copy | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.20 ns slow and +5.53 ns fast, hold +0.51 and +0.21 ns, 18,512 cells, in 117 minutes; 45 drivers over the fanout limit of 8 (on the layer-shape RTL, unchanged since) | as above | `make pnr PNR_BLOCK=bz_dec_tconv_filter` |
