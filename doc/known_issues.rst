@@ -75,12 +75,13 @@ Targets and sign-off
        dead-channel mask revision and no long campaign has run on the half link.
        ``top-campaign`` in ``make ci`` runs the full link only.
    * - ``make ci`` run time
-     - ``.ci/run`` passes from a clean clone with an empty HOME in 35 minutes 3
-       seconds (2,103 s, 230 CPU minutes in the targets) on an 8-core machine with one
-       layout of four cores running beside it. The landing check of this revision's
-       RTL passed in 32 minutes 19 seconds (1,939 s); what else ran on the machine at
-       the time is not recorded, so neither is known to be an idle figure. The aim is
-       about 30 minutes.
+     - ``.ci/run`` passed all 157 targets from a clean clone with an empty HOME in 112
+       minutes (6,718 s) on an 8-core machine that was running seed runs, a
+       gate-level simulation and a layout beside it for most of that time, so the
+       figure says nothing of an idle machine. The previous revision's landing check
+       took 32 minutes 19 seconds with 140 targets. This revision adds nine top-level
+       tests and eight mutants. The aim is about 30 minutes, and no idle run of this
+       revision has been timed.
 
 Design weaknesses
 -----------------

@@ -209,10 +209,10 @@ framer were measured on this revision's RTL, the dense latent's before its last 
 | interpolation of a masked channel | every sum S for every count of live neighbors n from 0 to 4 (S up to 1,020) equal to (2S + n) div (2n), and every lane's output checked against a reference with true division under random masks | every value equal | `make unit-mask`, `make unit-capture` |
 | DEAD_MASK writes, readback and copies | VERSION 0x05; every DEAD_MASK register taken and read back in the configuration state; 18 writes in the run state refused with REFUSED alone, REFUSED_WRITES +18, the mask unchanged; 36 flips of the three copies of the capture's mask copy under traffic, TMR_CORRECTED +36, all 8,964 frames and 422 records equal to the model and none suspect | as specified | `make top-mask_refused`, `make top-mask_copy_upset`, `make unit-slowctrl` |
 | parity upsets of the capture registers (review finding N1) | 46 flips of the input, energy, activation, raw-delay and raw registers of a lane and the mask stage's hold and output registers, at words 0, 1 and 3 of a slot and in the activation register while it holds the next slot's word 0: of 593 slots judged, exactly the 46 owning slots suspect, raw suspect in the records of the 23 accepted owners only, PARITY_HITS +46 | every hit flags exactly the owning slot | `make top-mask_parity_upset`, `make unit-capture` |
-| line and branch coverage of the RTL | 97.9% of Verilator's points (833 of 851) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
-| cover points of the test plan | 290 of 290 hit, none of the 290 points named in `doc/test_plan.rst` missing from the data | every point hit | `make ci` (coverage-report) |
-| mutants killed | 57 of 58 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; the eight rows M59 to M66 over the lines of the dead-channel mask and the two replacement rows M57 and M58 all killed; M20 and M27 left the table with the merged lane stages, after M03, M21, M25, M29, M34 and M44 | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| `make ci` run time | 140 targets passed, 0 failed, in 35 minutes 3 seconds (2,103 s, 230 CPU minutes in the targets) from a clean clone with an empty HOME on a machine of 8 cores, with one layout of four cores running beside it; the landing check of this revision's RTL passed in 32 minutes 19 seconds (1,939 s), with nothing recorded of what else ran on the machine | about 30 minutes | `.ci/run` |
+| line and branch coverage of the RTL | 98.0% of Verilator's points (865 of 883) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
+| cover points of the test plan | 326 of 326 hit, none of the 326 points named in `doc/test_plan.rst` missing from the data, every latent width on each link, a saturated latent at each width and sign, each refusal cause and half-link training among them | every point hit | `make ci` (coverage-report) |
+| mutants killed | 65 of 66 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; the eight rows M67 to M74 over the lines of the latent widths (four control rows in the framer, four datapath rows in the dense latent and the PRBS generator) all killed | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
+| `make ci` run time | 157 targets passed, 0 failed, in 112 minutes (6,718 s) from a clean clone with an empty HOME on a machine of 8 cores shared with seed runs, a gate-level simulation and a layout for most of that time, so not an idle figure; the previous revision's landing check took 32 minutes 19 seconds | about 30 minutes | `.ci/run` |
 | top-level tests on more seeds | 89 of the 330 runs of the 66 top-level tests on seeds 2 to 6 run, all passed: format_vectors, half_latency and link_change among the 17 tests run on all five seeds, half_training on three; the other 241 runs were not run on this revision (`doc/known_issues.rst`). On the dead-channel mask revision all 57 tests passed on each seed | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
 | triplicated bits kept as three flops | all 4,534 bits of 512 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the framer's format copy and the capture's mask and quarter copies included | every bit | `make synth` |
 | synthesized size | 1,115,022 cells of which 21 are SRAM macros, 16.42 mm2 of standard cells; encoder dense layer 338,173, decoder dense layer 301,972, convolution 147,830, transposed convolution 135,340, capture with the mask stage 52,840, readout 30,697, weight stores 25,047 (encoder) and 24,241 (decoder), scorer 15,922, activation delay 12,633, error stage 10,144, framer 4,113; 82 minutes and 5.1 GB beside other builds, on this revision's RTL before the dense latent's per-row checks | | `make synth` |
