@@ -31,6 +31,8 @@ Module                 Contents
 ``bz_i2c_target``      I2C target with synchronizers and glitch filter
 ``bz_regfile``         triplicated registers, states, parameter load and readback
 ``bz_seu_mgr``         event counters and sticky flags
+``bz_score_hist``      score histogram: bins, two SECDED banks, marks, swaps and the
+                       host's read port, see `Score histogram`_
 =====================  ===================================================================
 
 The common library in ``rtl/common`` holds ``bz_pkg`` with every shared type,
@@ -99,13 +101,16 @@ latents, dense to scorer                   13
 score, distance bits and energy sum        18
 ``bz_dec_latents_t`` to the decoder        13
 ``bz_dec_act_t`` of word q to the decoder  c_q + 5
-``bz_dec_rsp_t`` from the decoder          28
+``bz_dec_rsp_t`` from the decoder, err     28
+``bz_hist_score_t`` to the histogram       18
 anomaly bits registered in ``u_anomaly``   29
 ``bz_trig_req_t`` to the framer            30
 trigger word 0 at ``trig_data_o``          32
 raw values of word q to the buffer         c_q + 4, one quarter per cycle
 metadata to the buffer                     8
 accept decision in ``bz_readout``          phase 1 of the accepting slot
+histogram update written                   32
+histogram swap                             phase 1 of the swapping slot
 =========================================  =======================================
 
 The capture unit writes a quarter to the latency buffer in every cycle after lock,
@@ -698,6 +703,90 @@ counted in TMR_CORRECTED. The frame leaves unchanged, so its suspect bit and CRC
 describe the frame on the link. The framer reports no parity hits. The word voters
 add one gate level in front of the word select into ``u_out``.
 
+Score histogram
+---------------
+
+``bz_score_hist`` (``u_hist`` in ``bz_top``) sits beside the trigger path. It takes the
+slot grid and the snapshot command from the timing unit, the score from the encoder in
+cycle 18, err with the decoder's response in cycle 28 and the framer's request in cycle
+30, and answers the register file's reads of the frozen bank. It drives nothing that
+the trigger path, the buffer or the readout uses.
+
+The unit bins the selected value as soon as it arrives and keeps only the 5-bit bin.
+The score of a slot arrives in cycle 18, which is phase 1 like cycle 30, so the bins of
+the three slots between them wait in a chain of three ``bz_par_reg`` registers that
+advances in phase 1. The bin of err is loaded in cycle 28 and read two cycles later.
+Each bin register carries a sticky error bit beside the bin, set when the register
+before it failed parity, so a hit is not lost when the bin moves on with good parity.
+The request in cycle 30 takes ``present`` and ``suspect`` from ``trig_req_i``, because
+only then is the slot's suspect bit final, and picks the bin of the source in the
+active bank's setting.
+
+=====  =========================================  ===========================================
+Cycle  Register                                   Contents
+=====  =========================================  ===========================================
+18     ``g_score_bin[0].u_bin_reg``               bin of the slot's score, error bit clear
+22     ``g_score_bin[1].u_bin_reg``               the same bin, one slot on
+26     ``g_score_bin[2].u_bin_reg``               the same bin, read by the request in 30
+28     ``u_err_bin_reg``                          bin of the slot's err, read in 30
+30     ``u_request``                              valid, bank, word and parity hit of the
+                                                  update
+31     ``u_update``, ``update_code_q``            valid, bank and word, and the codeword read
+32     ``bank_q[b][w]``, ``u_marks``              the word written, or its mark set
+=====  =========================================  ===========================================
+
+Each register is loaded at the end of the cycle in the table. In cycle 30 the request
+forms the word to update: the bin, or EXCLUDED (word 32) for a suspect frame, the error
+source with the decoder disabled, a bin register error or a bin marked in the active
+bank. A frame sent to a marked EXCLUDED starts no update. In cycle 31 the word is read
+from the bank into ``update_code_q``, which holds the codeword as it is stored. In cycle
+32 it is decoded and corrected, incremented with saturation and encoded again, and the
+result is written at the end of the cycle, so the count is a codeword in every register
+it passes and an upset between the read and the write is corrected like one in the
+bank. An uncorrectable word sets its mark instead. One update starts per slot and it
+ends in phase 3, so two updates never touch a word at the same time and no bypass is
+needed. The events of the update and of the request are raised from the ``bz_tmr_reg``
+``u_events`` one cycle later.
+
+The banks are ``bank_q[b][w]``, 66 words of 30 bits in flops with data in bits 23:0, as
+``bz_secded_enc #(24)`` forms them, below the size that the RAM wrapper maps to
+macros. The all-zero word is a codeword of count 0, so a clear writes zero to every
+word of a bank in one cycle. The marks are the ``bz_tmr_reg`` ``u_marks``, bit 33b + w
+for word w of bank b.
+
+A swap takes place in phase 1 of a slot after lock, when ``cmd_i.snapshot`` is high and
+the active setting has HIST_SNAPSHOT set, or when the triplicated ``u_swap_request`` is
+set. The host's swap command and a difference between ``cfg_i.hist_setup`` and the
+active setting set the request, and the swap clears it. At the end of the swap cycle
+the active-bank pointer ``u_active`` flips, the new active bank and its marks are
+cleared, ``u_seq`` increments, ``u_last`` latches the active setting and the crossing
+and period numbers of ``slot_i``, and the active setting ``u_setup`` loads
+``cfg_i.hist_setup``. The request of cycle 30 in the same cycle still names the old
+bank, and its update writes that bank after the swap.
+
+The host's read takes the word named by ``hist_req_i.word`` from the frozen bank,
+decodes it and sets ``uncorrectable`` for a double error or a mark, all
+combinationally in the cycle of the bus request, so the register file registers it
+like any other read. ``hist_rsp_o`` also carries ``u_seq`` and ``u_last``.
+
+======================  ========================================================
+Register                Contents
+======================  ========================================================
+``u_setup``             setting of the active bank, ``bz_hist_setup_t``
+``u_active``            index of the active bank
+``u_seq``               HIST_SEQ
+``u_swap_request``      swap requested by the host or by a setting change
+``u_last``              latched setting, crossing and period of the frozen bank
+``u_marks``             uncorrectable marks of both banks
+``u_request``           update request of cycle 30
+``u_update``            update control of cycles 31 and 32
+``u_events``            corrected, uncorrectable and parity-hit events
+======================  ========================================================
+
+All of these are ``bz_tmr_reg`` and reset by ``rst_ni``. The banks are reset to zero
+as well. ``bin_reg`` registers and ``update_code_q`` are not reset, and a bin register
+with bad parity after reset holds no frame's bin, so it is not counted.
+
 Unit ports
 ----------
 
@@ -713,7 +802,8 @@ Module                 Other ports
                        ``snap_period_o``
 ``bz_encoder``         ``fe_valid_i``, ``fe_first_i``, ``fe_data_i``, ``slot_i``, ``cfg_i``,
                        ``param_wr_i``, ``param_hit_o``, ``lb_wr_o``, ``lb_meta_wr_o``,
-                       ``trig_req_o``, ``dec_latents_o``, ``dec_act_o``, ``dec_rsp_i``
+                       ``trig_req_o``, ``dec_latents_o``, ``dec_act_o``, ``dec_rsp_i``,
+                       ``hist_score_o``
 ``bz_decoder``         ``cfg_i``, ``latents_i``, ``act_i``, ``param_wr_i``, ``param_hit_o``,
                        ``rsp_o``
 ``bz_trig_framer``     ``cmd_i``, ``cfg_i``, ``trig_req_i``, ``throttle_i``, ``trig_valid_o``,
@@ -730,9 +820,12 @@ Module                 Other ports
                        ``ws_status_i``, ``dec_ws_req_o``, ``dec_ws_rsp_i``,
                        ``dec_ws_status_i``, ``locked_i``, ``throttle_i``, ``training_i``,
                        ``snap_crossing_i``, ``snap_period_i``, ``counters_i``, ``sticky_i``,
-                       ``clear_counters_o``, ``sticky_clear_o``
+                       ``clear_counters_o``, ``sticky_clear_o``, ``hist_req_o``,
+                       ``hist_rsp_i``
 ``bz_seu_mgr``         ``events_i``, ``clear_counters_i``, ``sticky_clear_i``, ``counters_o``,
                        ``sticky_o``
+``bz_score_hist``      ``slot_i``, ``cmd_i``, ``cfg_i``, ``score_i``, ``dec_rsp_i``, ``trig_req_i``,
+                       ``hist_req_i``, ``hist_rsp_o``
 =====================  =========================================================================
 
 ``counters_o`` is ``logic [NumCounters-1:0][CounterWidth-1:0]`` and ``sticky_o``
@@ -855,4 +948,26 @@ Name                                                Contents
                                                     21+i
 ``u_decoder.err_q``                                 the slot's err, in the cycle that
                                                     ``u_decoder.rsp_o.valid`` is high (28)
+==================================================  ==========================================
+
+The histogram ``u_hist`` has these access points. Copies of its ``bz_tmr_reg`` registers
+are at ``g_copy[k].value_q`` as everywhere.
+
+==================================================  ==========================================
+Name                                                Contents
+==================================================  ==========================================
+``u_hist.bank_q[b][w]``                             word w of bank b (bins 0 to 31, EXCLUDED
+                                                    at 32), 30-bit codeword of
+                                                    ``bz_secded_enc #(24)``
+``u_hist.u_marks``                                  marks, bit 33b + w
+``u_hist.u_active``                                 active bank, 1 bit
+``u_hist.u_seq``                                    HIST_SEQ
+``u_hist.u_setup``                                  active setting, ``bz_hist_setup_t``
+``u_hist.u_swap_request``                           pending swap, 1 bit
+``u_hist.u_last``                                   latched setting, crossing and period
+``u_hist.g_score_bin[i].u_bin_reg``                 ``bz_par_reg`` of {error, bin}, i = 0 to 2
+``u_hist.u_err_bin_reg``                            ``bz_par_reg`` of {error, bin}
+``u_hist.u_request``                                update request of cycle 30
+``u_hist.u_update``                                 update control of cycles 31 and 32
+``u_hist.update_code_q``                            codeword read, cycles 31 and 32
 ==================================================  ==========================================

@@ -781,6 +781,143 @@ records. The CRC-16 covers every bit of the record before it, word 0 first and b
 value 16'hFFFF, no reflection and no final inversion (CRC-16/IBM-3740, check value
 16'h29B1).
 
+Score histogram
+---------------
+
+The block counts the frames of a period into 32 bins by their anomaly score, so that
+a host can follow the score distribution and set the thresholds while the block runs.
+It keeps two banks of 33 counters, 32 bins and EXCLUDED. The active bank counts, and
+the frozen bank holds the previous period for the host to read. The histogram only
+observes the trigger path, so no frame, flag, latency or counter of the trigger path
+depends on it.
+
+Setting and bins
+~~~~~~~~~~~~~~~~
+
+HIST_SETUP selects the value that is counted, the bin width and whether snapshot
+commands close a period. It is a setting, written only in the configuration state,
+and its reset value is 0x40 (distance score, shift 0, snapshot swaps). Bit 7 is
+ignored and reads 0.
+
+==============  ====  ==============================================================
+Field           Bits  Meaning
+==============  ====  ==============================================================
+HIST_SOURCE     0     0: the distance score s (24 bits), 1: the reconstruction error
+                      err (22 bits)
+HIST_SHIFT      5:1   a frame with value v is counted in bin min(v >> HIST_SHIFT, 31)
+HIST_SNAPSHOT   6     1: a counter-snapshot command swaps the banks
+==============  ====  ==============================================================
+
+Bin 31 collects every value from 31 x 2^HIST_SHIFT up, and a shift at or past the
+width of the source puts every frame in bin 0. A bank counts with the HIST_SETUP value
+that was in force when it became active, so a bank never mixes two settings. A
+HIST_SETUP write that changes the value swaps the banks (`Banks and swaps`_), and the
+new value applies from that swap on.
+
+Counting
+~~~~~~~~
+
+Every slot after lock that carries a frame is counted once in the active bank, in its
+bin or in EXCLUDED. Slots without a frame (framing errors) and the time before lock
+are not counted. A frame is counted in EXCLUDED instead of its bin when any of these
+holds:
+
+- its suspect bit is set, so no bin moves in the configuration state;
+- HIST_SOURCE is 1 while the decoder is disabled (ANOMALY_MODE 0);
+- a histogram register holding its bin failed parity (`Histogram errors`_);
+- its bin's word is marked uncorrectable in the active bank.
+
+A frame sent to EXCLUDED while EXCLUDED itself is marked is counted nowhere. The only
+other frame counted nowhere is the one whose update first finds its word
+uncorrectable. Every count is 24 bits and saturates at 16,777,215, which a bin reaches
+after about one second of frames.
+
+A frame is counted in the bank that is active in cycle 30 of its slot, the cycle in
+which its trigger frame is assembled. The count is written by the end of cycle 32.
+
+Banks and swaps
+~~~~~~~~~~~~~~~
+
+The banks swap at a slot boundary, in phase 1 of a slot s, for any of these causes:
+
+- a counter-snapshot command acts at slot s while HIST_SNAPSHOT of the active bank's
+  setting is 1, so the swap is at the boundary at which SNAP_CROSSING is latched;
+- the host writes HIST_CTRL with SWAP (bit 0) set, in either state; the swap is at the
+  first slot boundary after the register file takes the write;
+- a HIST_SETUP write is accepted with a value different from the one in force; the
+  swap is at the first slot boundary after the write. A write of the value in force
+  does not swap.
+
+Causes that fall before the same boundary give one swap. Requests made before lock
+wait for slot 0. At a swap of slot s:
+
+- the active bank becomes the frozen bank, and the frozen bank becomes active and is
+  cleared to zero together with its marks;
+- HIST_SEQ increments by one, modulo 256;
+- HIST_LAST_SETUP takes the setting with which the newly frozen bank counted, and
+  HIST_LAST_CROSSING and HIST_LAST_PERIOD the crossing and period numbers of slot s
+  (for a snapshot swap, the values of SNAP_CROSSING and SNAP_PERIOD);
+- the active bank's setting takes the value of HIST_SETUP.
+
+Cycle 30 of slot s - 8 falls in phase 1 of slot s, so the frames of slots up to s - 8
+are counted in the newly frozen bank and those of slot s - 7 on in the new active
+bank. The last count of the frozen bank is written in phase 3 of slot s, and the bank
+then keeps its contents until the next swap makes it active.
+
+A hard reset clears both banks and their marks, makes bank 0 active with the reset
+setting, and sets HIST_SEQ, HIST_LAST_SETUP, HIST_LAST_CROSSING and HIST_LAST_PERIOD
+to 0. CTRL.CLEAR clears the three histogram event counters and leaves the banks alone.
+
+Reading the histogram
+~~~~~~~~~~~~~~~~~~~~~
+
+The frozen bank is read as 33 registers of four bytes, HIST_BIN0 to HIST_BIN31 at
+0x70 + 4i and HIST_EXCLUDED at 0xF0, least significant byte first. Reading the first
+byte latches the whole word into the read snapshot, from which the other three bytes
+are read, like the wide registers (`I2C`_).
+
+====  ===============================================================================
+Bits  Contents
+====  ===============================================================================
+23:0  the count, corrected when a single bit of the word is in error
+30:24 0
+31    uncorrectable: the word is marked or its check bits show a double error. Bits
+      23:0 then hold the word's data bits as stored.
+====  ===============================================================================
+
+A read has no side effect. It writes nothing back and counts nothing, so a word with
+one upset bit reads correctly every time, and a word with two reads as uncorrectable
+until a swap clears it.
+
+A swap may fall between two reads of one histogram. The host therefore reads HIST_SEQ,
+then the bins, EXCLUDED and the latched values it needs, then HIST_SEQ again, and
+keeps the values only when both HIST_SEQ reads agree. HIST_SEQ lies at 0x6F, just below
+HIST_BIN0, so one auto-incrementing read from 0x6F returns HIST_SEQ and the whole bank.
+At 1 Mbit/s the 134 bytes of such a read take about 1.2 ms.
+
+Histogram errors
+~~~~~~~~~~~~~~~~
+
+Every counter word holds 24 data bits and 6 SECDED check bits. The update of a frame
+decodes the word it reads:
+
+- a single error is corrected, the corrected count plus one is written back and
+  HIST_CORRECTED counts one;
+- an uncorrectable word is marked in its bank, HIST_UNCORRECTABLE counts one, nothing
+  is written and the frame is counted nowhere. Later frames of that bin are counted in
+  EXCLUDED until a swap clears the mark.
+
+The bin of a frame waits in parity-protected registers from the cycle after its value
+is known until cycle 30. When one of them fails parity while it holds the bin of a
+frame, the frame is counted in EXCLUDED and HIST_PARITY_HITS counts one, once per
+frame. Such a hit sets no suspect bit and does not count in PARITY_HITS, because the
+trigger frame does not use the value. A hit in a register that holds no frame's bin
+is not counted.
+
+The setting, the bank pointer, HIST_SEQ, the swap request, the latched values, the
+marks and the control of the update are triplicated, so a single upset in them is
+outvoted and counted in TMR_CORRECTED, and every value read stays the same.
+
 Slow control
 ------------
 
@@ -802,11 +939,12 @@ written byte, and ignores transfers for other addresses. The pointer increments
 after every data byte, written or read, and wraps from 8'hFF to 8'h00, except that
 the high byte of PARAM_DATA returns it to the low byte.
 
-Registers wider than 8 bits occupy two addresses, low byte first. Writing the low
+Registers wider than 8 bits occupy two addresses, low byte first, except the
+histogram registers HIST_BIN0 to HIST_EXCLUDED, which occupy four. Writing the low
 byte stages it, and writing the high byte writes the whole register. Reading the low
-byte latches the whole register into a snapshot, from which the high byte is then
-read. One staging byte and one snapshot serve all wide registers, so a high byte
-must follow its own low byte. A refused wide write is counted once, at its high
+byte latches the whole register into a snapshot, from which the higher bytes are then
+read. One staging byte and one three-byte snapshot serve all wide registers, so a
+higher byte must follow its own low byte. A refused wide write is counted once, at its high
 byte. Unmapped addresses read as 0 and ignore writes. CTRL bit 0 reads back the
 RUN request, and STATUS bit 1 shows the state.
 
@@ -814,7 +952,9 @@ Register map
 ~~~~~~~~~~~~
 
 Settings (ANOMALY_MODE, LATENCY to PERIOD_LEN, DEC_DENSE_SHIFT, DEC_CONV_SHIFT,
-SHAPE and DEAD_MASK0 to DEAD_MASK7) can be written only in the configuration state.
+SHAPE, DEAD_MASK0 to DEAD_MASK7 and HIST_SETUP) can be written only in the
+configuration state. HIST_CTRL is a command, not a setting, and is taken in both
+states.
 A write in the run state is refused, counted in REFUSED_WRITES and sets the REFUSED flag. A LATENCY write outside
 32 to 250 is refused in every state, counted in REFUSED_WRITES, and sets both REFUSED
 and LATENCY_REFUSED. A SHAPE write in the configuration state is refused as a whole
@@ -836,7 +976,7 @@ bits ignored, is now refused for its LATENT_BITS of 7.
 Address  Name             Access  Reset    Contents
 =======  ===============  ======  =======  ==============================================
 0x00     ID               RO      0xB2     block identifier
-0x01     VERSION          RO      0x05     register map version
+0x01     VERSION          RO      0x06     register map version
 0x02     CTRL             RW      0x00     bit 0 RUN (request the run state when 1,
                                            return to configuration when 0); bit 1
                                            CLEAR, write 1 to clear all event counters,
@@ -852,7 +992,7 @@ Address  Name             Access  Reset    Contents
 0x05     STICKY1          W1C     0x00     sticky flags 15:8
 0x06     ANOMALY_MODE     RW      0x00     bits 1:0 mode of anomaly bit 0, bits 3:2
                                            mode of anomaly bit 1
-0x07     STICKY2          W1C     0x00     sticky flags 17:16 in bits 1:0
+0x07     STICKY2          W1C     0x00     sticky flags 20:16 in bits 4:0
 0x08     LATENCY          RW      64       accept latency L in slots
 0x09     ACT_SHIFT        RW      8        bits 4:0
 0x0A     CONV_SHIFT       RW      8        bits 4:0
@@ -872,8 +1012,8 @@ Address  Name             Access  Reset    Contents
                                            address, bit 15 valid
 0x1C     SNAP_CROSSING    RO      0        12 bits, crossing number at the snapshot
 0x1E     SNAP_PERIOD      RO      0        16 bits, period number at the snapshot
-0x20     counters         RO      0        22 counters of 16 bits, counter i at
-                                           0x20+2i
+0x20     counters         RO      0        counters 0 to 21 of 16 bits, counter i
+                                           at 0x20+2i
 0x50     DEC_BAD_ADDR     RO      0        bits 12:0 last uncorrectable golden
                                            decoder address (4,096 to 6,348), bit 15
                                            valid
@@ -881,6 +1021,21 @@ Address  Name             Access  Reset    Contents
                                            (see `Layer shape`_)
 0x54     DEAD_MASK0 to    RW      0x00     one register per grid row k at 0x54+k, bit j
          DEAD_MASK7                        masks column j (see `Dead-channel mask`_)
+0x5C     counters         RO      0        counters 22 to 24 of 16 bits, counter i
+                                           at 0x5C+2(i-22)
+0x62     HIST_SETUP       RW      0x40     bit 0 HIST_SOURCE, bits 5:1 HIST_SHIFT, bit
+                                           6 HIST_SNAPSHOT (see `Setting and bins`_)
+0x63     HIST_CTRL        WO      0x00     bit 0 SWAP, write 1 to swap the histogram
+                                           banks at the next slot boundary, reads 0
+0x64     HIST_LAST_SETUP  RO      0x00     setting with which the frozen bank counted
+0x66     HIST_LAST_CROSS  RO      0        12 bits, crossing number of the last swap's
+                                           slot (HIST_LAST_CROSSING)
+0x68     HIST_LAST_PERIOD RO      0        16 bits, period number of the last swap's
+                                           slot
+0x6F     HIST_SEQ         RO      0x00     number of swaps since reset, modulo 256
+0x70     HIST_BIN0 to     RO      0        32 bits each, bin i of the frozen bank at
+         HIST_BIN31                        0x70+4i (see `Reading the histogram`_)
+0xF0     HIST_EXCLUDED    RO      0        32 bits, EXCLUDED of the frozen bank
 =======  ===============  ======  =======  ==============================================
 
 Fields not listed read as 0. Writes of read-only registers are ignored and not
@@ -958,6 +1113,10 @@ Index  Counter                 Counts
 21     DEC_PARITY_HITS         cycles with a parity hit in a decoder working word, a
                                decoder datapath register, a decoder local select copy
                                or the decoder's store
+22     HIST_CORRECTED          histogram updates that corrected a single-bit error
+23     HIST_UNCORRECTABLE      histogram words marked uncorrectable by an update
+24     HIST_PARITY_HITS        frames excluded for a parity hit in a histogram bin
+                               register
 =====  ======================  ===========================================================
 
 Counters 19 to 21 count only while the decoder is enabled. TMR_CORRECTED counts
@@ -994,6 +1153,9 @@ Bit  Flag                     Set by
 16   DEC_PARITY               DEC_PARITY_HITS events
 17   SHAPE_REFUSED            a SHAPE write refused for its value in the
                               configuration state
+18   HIST_CORRECTED           HIST_CORRECTED events
+19   HIST_UNCORRECTABLE       HIST_UNCORRECTABLE events
+20   HIST_PARITY              HIST_PARITY_HITS events
 ===  =======================  ==========================================
 
 Errors
@@ -1044,6 +1206,14 @@ decoder golden single error           decoder enabled: as for the encoder's stor
 decoder golden double error           decoder enabled: working word left as it is,
                                       DEC_BAD_ADDR, DEC_GOLDEN_UNCORRECTABLE; disabled:
                                       not read
+histogram word single error           corrected by the next update of the word,
+                                      HIST_CORRECTED; read corrected by the host,
+                                      nothing counted
+histogram word double error           marked by the next update, frame lost,
+                                      HIST_UNCORRECTABLE, later frames of the bin in
+                                      EXCLUDED; bit 31 on a host read
+histogram bin register parity hit     frame in EXCLUDED, HIST_PARITY_HITS, HIST_PARITY;
+                                      no suspect bit, PARITY_HITS unchanged
 ====================================  =====================================================
 
 Where requests meet
@@ -1085,6 +1255,17 @@ ANOMALY_MODE write and a run request             the request waits for DEC_SWEPT
 SHAPE write and a frame in flight                the frame keeps the format that SHAPE held in
                                                  cycle 29 of its slot for all four words, and
                                                  is suspect
+histogram swap and an update in flight          the update writes the bank it read, which
+                                                 is now frozen, by phase 3 of the swap's slot
+snapshot swap, host swap and a setting change    one swap, HIST_SEQ increments once
+before one slot boundary
+histogram swaps in consecutive slots             each swaps, clears and latches
+host read of a histogram word and a swap         the word comes from the bank frozen when its
+                                                 first byte is read, and HIST_SEQ shows the
+                                                 swap
+HIST_SETUP write and frames in flight            every frame in flight is suspect, so it is
+                                                 counted in EXCLUDED of the bank active in its
+                                                 cycle 30
 ===============================================  =============================================
 
 Resets
@@ -1112,7 +1293,7 @@ locks again, the crossing, period and event numbers start from 0, registers take
 their reset values, and the block is in the configuration state. Within one scrub
 round the working copy holds the golden words again. SHAPE is back at the full
 link and six-bit latents, so a half-link module needs the set-up of
-`Set-up of a half-link module`_ again.
+`Set-up of a half-link module`_ again. The histogram starts as after a reset (`Banks and swaps`_).
 
 Command resets
 ~~~~~~~~~~~~~~
