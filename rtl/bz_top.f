@@ -34,4 +34,5 @@ rtl/slowctrl/bz_i2c_filter.sv
 rtl/slowctrl/bz_i2c_target.sv
 rtl/slowctrl/bz_regfile.sv
 rtl/slowctrl/bz_seu_mgr.sv
+rtl/hist/bz_score_hist.sv
 rtl/top/bz_top.sv

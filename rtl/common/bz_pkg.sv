@@ -385,12 +385,39 @@ package bz_pkg;
     return mask;
   endfunction
 
+  // score histogram: 32 bins and EXCLUDED per bank, each a 24-bit count under SECDED
+  localparam int unsigned HistBins = 32;
+  localparam int unsigned HistWords = HistBins + 1;
+  localparam int unsigned HistExcluded = HistBins;
+  localparam int unsigned HistBinWidth = 5;
+  localparam int unsigned HistWordWidth = 6;
+  localparam int unsigned HistBanks = 2;
+  localparam int unsigned HistCountWidth = 24;
+  localparam int unsigned HistCodeWidth = HistCountWidth + secded_check_bits(HistCountWidth);
+  localparam int unsigned HistSeqWidth = 8;
+  localparam int unsigned HistShiftWidth = 5;
+
+  typedef enum logic {
+    HistSourceScore = 1'b0,
+    HistSourceError = 1'b1
+  } hist_source_e;
+
+  // HIST_SETUP, bit 0 the source, bits 5:1 the shift, bit 6 snapshot swaps
+  typedef struct packed {
+    logic snapshot;
+    logic [HistShiftWidth-1:0] shift;
+    logic source;
+  } bz_hist_setup_t;
+
+  localparam int unsigned HistSetupWidth = $bits(bz_hist_setup_t);
+  localparam bz_hist_setup_t HistSetupReset = '{snapshot: 1'b1, shift: '0, source: 1'b0};
+
   // register map
   localparam int unsigned RegAddrWidth = 8;
   localparam int unsigned RegDataWidth = 8;
   localparam logic [3:0] I2cAddrBase = 4'b1001;
   localparam logic [7:0] IdValue = 8'hB2;
-  localparam logic [7:0] VersionValue = 8'h05;
+  localparam logic [7:0] VersionValue = 8'h06;
   localparam logic [7:0] RegId = 8'h00;
   localparam logic [7:0] RegVersion = 8'h01;
   localparam logic [7:0] RegCtrl = 8'h02;
@@ -420,6 +447,18 @@ package bz_pkg;
   localparam logic [7:0] RegShape = 8'h52;
   localparam logic [7:0] RegDeadMask = 8'h54;
   localparam logic [7:0] RegDeadMaskLast = RegDeadMask + 8'(GridSize - 1);
+  localparam logic [7:0] RegHistCounterBase = 8'h5C;
+  localparam logic [7:0] RegHistSetup = 8'h62;
+  localparam logic [7:0] RegHistCtrl = 8'h63;
+  localparam logic [7:0] RegHistLastSetup = 8'h64;
+  localparam logic [7:0] RegHistLastCrossing = 8'h66;
+  localparam logic [7:0] RegHistLastPeriod = 8'h68;
+  localparam logic [7:0] RegHistSeq = 8'h6F;
+  localparam logic [7:0] RegHistBin = 8'h70;
+  localparam logic [7:0] RegHistExcluded = RegHistBin + 8'(4 * HistBins);
+  localparam logic [7:0] RegHistLast = RegHistExcluded + 8'd3;
+  localparam int unsigned HistCtrlSwapBit = 0;
+  localparam int unsigned HistUncorrectableBit = 31;
 
   // register reset values
   localparam logic [7:0] LatencyReset = 8'd64;
@@ -456,13 +495,21 @@ package bz_pkg;
     CntAccepts = 18,
     CntDecGoldenCorrected = 19,
     CntDecGoldenUncorrectable = 20,
-    CntDecParityHits = 21
+    CntDecParityHits = 21,
+    CntHistCorrected = 22,
+    CntHistUncorrectable = 23,
+    CntHistParityHits = 24
   } counter_e;
-  localparam int unsigned NumCounters = 22;
+  localparam int unsigned NumCounters = 25;
+  // counters from this index on lie at RegHistCounterBase
+  localparam int unsigned FirstHistCounter = CntHistCorrected;
   localparam int unsigned CounterWidth = 16;
 
   // one bit per counted source, ORed across units; latency_refused only sets its flag
   typedef struct packed {
+    logic hist_parity_hit;
+    logic hist_uncorrectable;
+    logic hist_corrected;
     logic shape_refused;
     logic dec_parity_hit;
     logic dec_golden_uncorrectable;
@@ -508,9 +555,12 @@ package bz_pkg;
     StickyDecGoldenCorrected = 14,
     StickyDecGoldenUncorrectable = 15,
     StickyDecParity = 16,
-    StickyShapeRefused = 17
+    StickyShapeRefused = 17,
+    StickyHistCorrected = 18,
+    StickyHistUncorrectable = 19,
+    StickyHistParity = 20
   } sticky_e;
-  localparam int unsigned NumSticky = 18;
+  localparam int unsigned NumSticky = 21;
 
   // the one configuration struct, driven by the register file
   typedef struct packed {
@@ -528,6 +578,7 @@ package bz_pkg;
     logic [ShiftWidth-1:0] dec_conv_shift;
     bz_shape_t shape;
     logic [NumChannels-1:0] dead_mask;
+    bz_hist_setup_t hist_setup;
   } bz_cfg_t;
 
   // the decoder runs when any anomaly bit uses the reconstruction error
@@ -678,12 +729,38 @@ package bz_pkg;
     logic [LanesPerWord-1:0][ActWidth-1:0] act;
   } bz_dec_act_t;
 
-  // decoder to encoder in cycle 28: err > RTHR[t] and the decoder's suspect verdict
+  // decoder to encoder in cycle 28: err > RTHR[t] and the decoder's suspect verdict, with
+  // err itself for the histogram
   typedef struct packed {
     logic valid;
     logic [NumThresholds-1:0] recon;
     logic suspect;
+    logic [ErrWidth-1:0] err;
   } bz_dec_rsp_t;
+
+  // encoder to histogram in cycle 18: the slot's distance score
+  typedef struct packed {
+    logic valid;
+    logic [ScoreWidth-1:0] score;
+  } bz_hist_score_t;
+
+  // register file to histogram: the swap command, one cycle, and the frozen-bank word that
+  // a read addresses
+  typedef struct packed {
+    logic swap;
+    logic [HistWordWidth-1:0] word;
+  } bz_hist_req_t;
+
+  // histogram to register file: the addressed word corrected, and the frozen bank's
+  // period number and latched values
+  typedef struct packed {
+    logic uncorrectable;
+    logic [HistCountWidth-1:0] count;
+    logic [HistSeqWidth-1:0] seq;
+    bz_hist_setup_t last_setup;
+    logic [CrossingWidth-1:0] last_crossing;
+    logic [PeriodWidth-1:0] last_period;
+  } bz_hist_rsp_t;
 
   // Rebuilt rows inside the decoder, named for the testbench. Row i of h' holds output
   // 4f + j at index 4f + j. Step i of the grid holds rows 2i-1, 2i and 2i+1 at index 0, 1

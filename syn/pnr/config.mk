@@ -49,12 +49,15 @@ export MACRO_PLACEMENT_TCL = $(repository)/syn/pnr/buffer_macros.tcl
 # macro outputs came out a little past the limits that the estimated wires met.
 export SLEW_MARGIN = 20
 export CAP_MARGIN = 20
-else ifneq ($(filter bz_dec_dense_group bz_conv_filter,$(PNR_BLOCK)),)
+else ifneq ($(filter bz_dec_dense_group bz_conv_filter bz_score_hist,$(PNR_BLOCK)),)
 # The 64 row-select AND-OR trees of the decoder's dense group each read all four rows of
 # the 256-word bank, and at 45 % utilization detailed routing left tens of thousands of
 # violations between the bank and the multipliers, so this block is placed more sparsely.
 # The stride selects in front of the 36 multipliers of a convolution filter unit did the
-# same, so it is placed at the same utilization.
+# same, so it is placed at the same utilization. The score histogram's 66 flop words feed
+# the update's word select and one decoder per frozen word, and it is placed at the same
+# utilization too. There its first detailed routing pass left about 20,000 Metal2
+# violations, which the router cleared in five passes.
 export CORE_UTILIZATION = 30
 export CORE_MARGIN = 20
 export PLACE_DENSITY = 0.45
