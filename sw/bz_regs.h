@@ -5,7 +5,7 @@
 #define BZ_I2C_ADDR_BASE 0x48u
 #define BZ_I2C_ADDR(strap) (BZ_I2C_ADDR_BASE | ((strap) & 0x7u))
 
-/* register addresses, wide registers take two, low byte first */
+/* register addresses, wide registers take two, low byte first, histogram words four */
 #define BZ_REG_ID 0x00u
 #define BZ_REG_VERSION 0x01u
 #define BZ_REG_CTRL 0x02u
@@ -31,14 +31,28 @@
 #define BZ_REG_SNAP_CROSSING 0x1Cu
 #define BZ_REG_SNAP_PERIOD 0x1Eu
 #define BZ_REG_COUNTER_BASE 0x20u
-#define BZ_REG_COUNTER(i) (BZ_REG_COUNTER_BASE + 2u * (i))
 #define BZ_REG_DEC_BAD_ADDR 0x50u
 #define BZ_REG_SHAPE 0x52u
 #define BZ_REG_DEAD_MASK(row) (0x54u + (unsigned)(row))
+#define BZ_REG_HIST_COUNTER_BASE 0x5Cu
+#define BZ_REG_HIST_SETUP 0x62u
+#define BZ_REG_HIST_CTRL 0x63u
+#define BZ_REG_HIST_LAST_SETUP 0x64u
+#define BZ_REG_HIST_LAST_CROSSING 0x66u
+#define BZ_REG_HIST_LAST_PERIOD 0x68u
+#define BZ_REG_HIST_SEQ 0x6Fu
+#define BZ_REG_HIST_BIN(i) (0x70u + 4u * (unsigned)(i))
+#define BZ_REG_HIST_EXCLUDED 0xF0u
+
+/* counters 0 to 21 from 0x20, 22 to 24 from 0x5C */
+#define BZ_REG_COUNTER(i) \
+  ((unsigned)(i) < BZ_FIRST_HIST_COUNTER ? BZ_REG_COUNTER_BASE + 2u * (unsigned)(i) \
+                                         : BZ_REG_HIST_COUNTER_BASE + \
+                                               2u * ((unsigned)(i) - BZ_FIRST_HIST_COUNTER))
 
 /* identification values */
 #define BZ_ID_VALUE 0xB2u
-#define BZ_VERSION_VALUE 0x05u
+#define BZ_VERSION_VALUE 0x06u
 
 /* reset values */
 #define BZ_CTRL_RESET 0x00u
@@ -54,6 +68,7 @@
 #define BZ_DEC_DENSE_SHIFT_RESET 6u
 #define BZ_DEC_CONV_SHIFT_RESET 8u
 #define BZ_SHAPE_RESET 0x07FFu
+#define BZ_HIST_SETUP_RESET 0x40u
 
 /* CTRL */
 #define BZ_CTRL_RUN_SHIFT 0u
@@ -88,7 +103,7 @@
 #define BZ_MODE_EITHER 2u
 #define BZ_MODE_BOTH 3u
 
-/* sticky flags, bit n of the 18-bit value STICKY2:STICKY1:STICKY0 */
+/* sticky flags, bit n of the 21-bit value STICKY2:STICKY1:STICKY0 */
 #define BZ_STICKY_TMR 0u
 #define BZ_STICKY_GOLDEN_CORRECTED 1u
 #define BZ_STICKY_GOLDEN_UNCORRECTABLE 2u
@@ -107,10 +122,13 @@
 #define BZ_STICKY_DEC_GOLDEN_UNCORRECTABLE 15u
 #define BZ_STICKY_DEC_PARITY 16u
 #define BZ_STICKY_SHAPE_REFUSED 17u
-#define BZ_NUM_STICKY 18u
+#define BZ_STICKY_HIST_CORRECTED 18u
+#define BZ_STICKY_HIST_UNCORRECTABLE 19u
+#define BZ_STICKY_HIST_PARITY 20u
+#define BZ_NUM_STICKY 21u
 #define BZ_STICKY0_MASK 0xFFu
 #define BZ_STICKY1_MASK 0xFFu
-#define BZ_STICKY2_MASK 0x03u
+#define BZ_STICKY2_MASK 0x1Fu
 
 /* SHAPE fields, counts stored minus one, stride stored minus one */
 #define BZ_SHAPE_CONV_FILTERS_SHIFT 0u
@@ -193,8 +211,40 @@
 #define BZ_COUNTER_DEC_GOLDEN_CORRECTED 19u
 #define BZ_COUNTER_DEC_GOLDEN_UNCORRECTABLE 20u
 #define BZ_COUNTER_DEC_PARITY_HITS 21u
-#define BZ_NUM_COUNTERS 22u
+#define BZ_COUNTER_HIST_CORRECTED 22u
+#define BZ_COUNTER_HIST_UNCORRECTABLE 23u
+#define BZ_COUNTER_HIST_PARITY_HITS 24u
+#define BZ_NUM_COUNTERS 25u
+#define BZ_FIRST_HIST_COUNTER 22u
 #define BZ_COUNTER_MAX 0xFFFFu
+
+/* HIST_SETUP, written in the configuration state only */
+#define BZ_HIST_SOURCE_SHIFT 0u
+#define BZ_HIST_SOURCE_MASK 0x01u
+#define BZ_HIST_SOURCE_SCORE 0u
+#define BZ_HIST_SOURCE_ERROR 1u
+#define BZ_HIST_SHIFT_SHIFT 1u
+#define BZ_HIST_SHIFT_MASK 0x3Eu
+#define BZ_HIST_SNAPSHOT_SHIFT 6u
+#define BZ_HIST_SNAPSHOT_MASK 0x40u
+#define BZ_HIST_SETUP(source, shift, snapshot) \
+  ((((unsigned)(source) & 1u) << BZ_HIST_SOURCE_SHIFT) | \
+   (((unsigned)(shift) & 0x1Fu) << BZ_HIST_SHIFT_SHIFT) | \
+   (((unsigned)(snapshot) & 1u) << BZ_HIST_SNAPSHOT_SHIFT))
+
+/* HIST_CTRL, taken in both states */
+#define BZ_HIST_CTRL_SWAP_SHIFT 0u
+#define BZ_HIST_CTRL_SWAP_MASK 0x01u
+
+/* frozen bank, 32 bins and EXCLUDED, each read as four bytes from its first */
+#define BZ_HIST_BINS 32u
+#define BZ_HIST_WORDS 33u
+#define BZ_HIST_COUNT_MASK 0x00FFFFFFu
+#define BZ_HIST_COUNT_MAX 0x00FFFFFFu
+#define BZ_HIST_UNCORRECTABLE_SHIFT 31u
+#define BZ_HIST_UNCORRECTABLE_MASK 0x80000000u
+#define BZ_HIST_LAST_CROSSING_MASK 0x0FFFu
+#define BZ_HIST_LAST_PERIOD_MASK 0xFFFFu
 
 /* parameter space of PARAM_ADDR, bit 12 selects the decoder's store */
 #define BZ_PARAM_SPACE_WORDS 8192u

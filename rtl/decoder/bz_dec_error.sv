@@ -310,7 +310,8 @@ module bz_dec_error
   assign rsp_o = '{
           valid: result_ctl_q.valid,
           recon: result_q.recon,
-          suspect: result_ctl_q.valid && (result_ctl_q.suspect || result_error)
+          suspect: result_ctl_q.valid && (result_ctl_q.suspect || result_error),
+          err: result_q.err
       };
   assign err_o = result_q.err;
 

@@ -90,7 +90,7 @@ module bz_decoder
   bz_dec_rsp_t error_rsp;
   bz_param_hit_t error_hit;
 
-  // the slot's err beside rsp_o, read by the testbenches
+  // the slot's err, also read by the testbenches
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ErrWidth-1:0] err_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -109,7 +109,7 @@ module bz_decoder
       .events_o      (error_events)
   );
 
-  // no suspect verdict while disabled
+  // no suspect verdict while disabled, err for the histogram in every state
   always_comb begin
     rsp_o = error_rsp;
     rsp_o.suspect = enabled && error_rsp.suspect;
@@ -222,6 +222,10 @@ module bz_decoder
       param_hit_o.valid && shape_settled[ReportAge] |-> shape_reads(
       cfg_i.shape.dec_filters, cfg_i.shape.latents, param_hit_o.addr
   ));
+
+  a_err_in_response :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      rsp_o.valid |-> rsp_o.err == err_q);
 
   a_quiet_while_disabled :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)

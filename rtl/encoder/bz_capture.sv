@@ -7,7 +7,10 @@ module bz_capture
     input  logic                                            fe_first_i,
     input  logic           [ FeDataWidth-1:0]               fe_data_i,
     input  bz_slot_t                                        slot_i,
+    // the histogram setting is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  bz_cfg_t                                         cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  bz_param_wr_t                                    param_wr_i,
     output bz_param_hit_t                                   param_hit_o,
     output logic           [LanesPerWord-1:0][ActWidth-1:0] act_o,

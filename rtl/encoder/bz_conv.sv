@@ -7,7 +7,10 @@ module bz_conv
     input  logic          [    PhaseWidth-1:0]               act_quarter_i,
     input  logic                                             act_valid_i,
     input  logic                                             act_suspect_i,
+    // the histogram setting is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  bz_cfg_t                                          cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  bz_param_wr_t                                     param_wr_i,
     output bz_param_hit_t                                    param_hit_o,
     output logic          [ConvRowOutputs-1:0][ActWidth-1:0] out_o,

@@ -18,7 +18,11 @@ module bz_encoder
     output bz_trig_req_t                      trig_req_o,
     output bz_dec_latents_t                   dec_latents_o,
     output bz_dec_act_t                       dec_act_o,
+    // err is the histogram's, the encoder takes valid, recon and suspect
+    /* verilator lint_off UNUSEDSIGNAL */
     input  bz_dec_rsp_t                       dec_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output bz_hist_score_t                    hist_score_o,
     output bz_events_t                        events_o
 );
 
@@ -219,6 +223,7 @@ module bz_encoder
   // scorer
   logic [NumLatents-1:0][LatentWidth-1:0] score_latents;
   logic [NumThresholds-1:0] anomaly;
+  logic [ScoreWidth-1:0] score;
   logic [EsumWidth-1:0] esum;
   logic score_valid;
   logic score_suspect;
@@ -237,11 +242,14 @@ module bz_encoder
       .param_hit_o      (scorer_hit),
       .latents_o        (score_latents),
       .anomaly_o        (anomaly),
+      .score_o          (score),
       .esum_o           (esum),
       .valid_o          (score_valid),
       .suspect_o        (score_suspect),
       .events_o         (scorer_events)
   );
+
+  assign hist_score_o = '{valid: score_valid, score: score};
 
   // Alignment delay. The result of a slot is written in cycle 18 and read in cycle 30, the
   // same phase, so three entries used in turn hold the three slots in between.
@@ -539,6 +547,15 @@ module bz_encoder
       request && $past(
       decoder_on && (!dec_rsp_i.valid || dec_rsp_i.suspect), 2
   ) |-> trig_req_o.suspect);
+
+  // the slot of every request had its score out in cycle 18
+  localparam int unsigned ScoreToRequest = 12;
+
+  /* verilator lint_off TICKCOUNT */
+  a_score_before_request :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      request |-> $past(hist_score_o.valid, ScoreToRequest));
+  /* verilator lint_on TICKCOUNT */
 
   a_anomaly_loaded_before_request :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)

@@ -18,6 +18,7 @@ module bz_scorer
     output bz_param_hit_t                                      param_hit_o,
     output logic          [   NumLatents-1:0][LatentWidth-1:0] latents_o,
     output logic          [NumThresholds-1:0]                  anomaly_o,
+    output logic          [   ScoreWidth-1:0]                  score_o,
     output logic          [    EsumWidth-1:0]                  esum_o,
     output logic                                               valid_o,
     output logic                                               suspect_o,
@@ -60,7 +61,9 @@ module bz_scorer
     carry_t carry;
   } score_stage_t;
 
+  // the score rides beside the distance bits for the histogram
   typedef struct packed {
+    logic [ScoreWidth-1:0] score;
     logic [NumThresholds-1:0] anomaly;
     carry_t carry;
   } result_stage_t;
@@ -364,6 +367,7 @@ module bz_scorer
     for (int t = 0; t < NumThresholds; t++) begin
       result_d.anomaly[t] = score_q.score > thresholds[t];
     end
+    result_d.score = score_q.score;
     result_d.carry = score_q.carry;
   end
 
@@ -398,6 +402,7 @@ module bz_scorer
   assign latents_o = result_q.carry.latents;
   assign esum_o = result_q.carry.esum;
   assign anomaly_o = result_q.anomaly;
+  assign score_o = result_q.score;
   assign valid_o = result_ctl_q.valid;
   assign suspect_o = result_ctl_q.suspect || result_error;
 

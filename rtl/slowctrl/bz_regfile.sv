@@ -27,14 +27,21 @@ module bz_regfile
     input  logic       [    NumSticky-1:0]                   sticky_i,
     output logic                                             clear_counters_o,
     output logic       [    NumSticky-1:0]                   sticky_clear_o,
+    output bz_hist_req_t                                     hist_req_o,
+    input  bz_hist_rsp_t                                     hist_rsp_i,
     output bz_events_t                                       events_o
 );
 
   localparam int unsigned WideWidth = 2 * RegDataWidth;
+  localparam int unsigned HistRegBytes = 4;
+  localparam int unsigned HistRegWidth = HistRegBytes * RegDataWidth;
+  localparam int unsigned SnapshotBytes = HistRegBytes - 1;
   localparam logic [ParamAddrWidth-1:0] ParamLastAddr = ParamAddrWidth'(ParamWords - 1);
   localparam logic [ParamAddrWidth-1:0] DecParamLastAddr = ParamAddrWidth'(DecParamWords - 1);
   localparam logic [RegAddrWidth-1:0] RegCounterLast =
-      RegCounterBase + RegAddrWidth'(2 * NumCounters - 1);
+      RegCounterBase + RegAddrWidth'(2 * FirstHistCounter - 1);
+  localparam logic [RegAddrWidth-1:0] RegHistCounterLast =
+      RegHistCounterBase + RegAddrWidth'(2 * (NumCounters - FirstHistCounter) - 1);
   localparam int unsigned CtrlRunBit = 0;
   localparam int unsigned CtrlClearBit = 1;
   localparam int unsigned BadAddrValidBit = 15;
@@ -44,6 +51,7 @@ module bz_regfile
 
   typedef logic [RegDataWidth-1:0] reg_byte_t;
   typedef logic [WideWidth-1:0] reg_wide_t;
+  typedef logic [SnapshotBytes-1:0][RegDataWidth-1:0] snapshot_t;
   typedef logic [ParamSpaceWidth-1:0] space_addr_t;
   typedef logic [ParamAddrWidth-1:0] store_addr_t;
 
@@ -74,7 +82,8 @@ module bz_regfile
       dec_dense_shift: DecDenseShiftReset,
       dec_conv_shift: DecConvShiftReset,
       shape: ShapeReset,
-      dead_mask: '0
+      dead_mask: '0,
+      hist_setup: HistSetupReset
   };
 
   // Parameter address and readback register. Each store answers its own readbacks in
@@ -95,7 +104,7 @@ module bz_regfile
   typedef struct packed {
     logic run_request;
     reg_byte_t staging;
-    reg_byte_t snapshot;
+    snapshot_t snapshot;
     reg_rsp_t rsp;
     ws_req_t ws_req;
     ws_req_t dec_ws_req;
@@ -104,6 +113,7 @@ module bz_regfile
     logic refused;
     logic latency_refused;
     logic shape_refused;
+    logic hist_swap;
   } bus_state_t;
 
   logic rst_n;
@@ -128,20 +138,36 @@ module bz_regfile
   logic [RegAddrWidth-1:0] addr;
   reg_byte_t wdata;
   logic is_counter;
+  logic is_hist_counter;
   logic [CounterIndexWidth-1:0] counter_index;
   logic [RegAddrWidth-1:0] wide_base;
   logic is_dead_mask;
   logic [$clog2(GridSize)-1:0] mask_row;
+  logic is_hist_word;
+  logic [$clog2(HistRegBytes)-1:0] hist_byte;
 
   assign write_valid = reg_req_i.valid && reg_req_i.write;
   assign read_valid = reg_req_i.valid && !reg_req_i.write;
   assign addr = reg_req_i.addr;
   assign wdata = reg_req_i.wdata;
-  assign is_counter = (addr >= RegCounterBase) && (addr <= RegCounterLast);
-  assign counter_index = CounterIndexWidth'((addr - RegCounterBase) >> 1);
+  assign is_hist_counter = (addr >= RegHistCounterBase) && (addr <= RegHistCounterLast);
+  assign is_counter = ((addr >= RegCounterBase) && (addr <= RegCounterLast)) || is_hist_counter;
+  assign counter_index = is_hist_counter ?
+      CounterIndexWidth'(FirstHistCounter) + CounterIndexWidth'((addr - RegHistCounterBase) >> 1) :
+      CounterIndexWidth'((addr - RegCounterBase) >> 1);
   assign wide_base = {addr[RegAddrWidth-1:1], 1'b0};
   assign is_dead_mask = (addr >= RegDeadMask) && (addr <= RegDeadMaskLast);
   assign mask_row = addr[$clog2(GridSize)-1:0] - RegDeadMask[$clog2(GridSize)-1:0];
+  assign is_hist_word = (addr >= RegHistBin) && (addr <= RegHistLast);
+  assign hist_byte = addr[$clog2(HistRegBytes)-1:0];
+
+  // The histogram answers the word of this cycle's address combinationally, so a read of
+  // its first byte is registered like any other read.
+  always_comb begin
+    hist_req_o = '0;
+    hist_req_o.swap = bus_q.hist_swap;
+    if (is_hist_word) hist_req_o.word = HistWordWidth'((addr - RegHistBin) >> 2);
+  end
 
   // wide register values, read through the snapshot
   logic wide_read;
@@ -171,9 +197,20 @@ module bz_regfile
         RegSnapCrossing: wide_value = WideWidth'(snap_crossing_i);
         RegSnapPeriod: wide_value = snap_period_i;
         RegShape: wide_value = WideWidth'(cfg_q.shape);
+        RegHistLastCrossing: wide_value = WideWidth'(hist_rsp_i.last_crossing);
+        RegHistLastPeriod: wide_value = hist_rsp_i.last_period;
         default: wide_read = 1'b0;
       endcase
     end
+  end
+
+  // histogram word, read through the three-byte snapshot
+  logic [HistRegWidth-1:0] hist_value;
+
+  always_comb begin
+    hist_value = '0;
+    hist_value[HistCountWidth-1:0] = hist_rsp_i.count;
+    hist_value[HistUncorrectableBit] = hist_rsp_i.uncorrectable;
   end
 
   // byte read mux
@@ -186,8 +223,10 @@ module bz_regfile
 
   always_comb begin
     read_data = '0;
-    if (wide_read) begin
-      read_data = addr[0] ? bus_q.snapshot : wide_value[RegDataWidth-1:0];
+    if (is_hist_word) begin
+      read_data = (hist_byte == '0) ? hist_value[RegDataWidth-1:0] : bus_q.snapshot[hist_byte-1];
+    end else if (wide_read) begin
+      read_data = addr[0] ? bus_q.snapshot[0] : wide_value[RegDataWidth-1:0];
     end else begin
       case (addr)
         RegId: read_data = IdValue;
@@ -218,6 +257,9 @@ module bz_regfile
         RegDecConvShift: read_data = RegDataWidth'(cfg_q.dec_conv_shift);
         RegParamStatus:
         read_data = RegDataWidth'({param_q.readback_valid, param_q.readback_uncorrectable});
+        RegHistSetup: read_data = RegDataWidth'(cfg_q.hist_setup);
+        RegHistLastSetup: read_data = RegDataWidth'(hist_rsp_i.last_setup);
+        RegHistSeq: read_data = hist_rsp_i.seq;
         default: if (is_dead_mask) read_data = cfg_q.dead_mask[mask_row*GridSize+:GridSize];
       endcase
     end
@@ -252,6 +294,7 @@ module bz_regfile
     bus_d.refused = 1'b0;
     bus_d.latency_refused = 1'b0;
     bus_d.shape_refused = 1'b0;
+    bus_d.hist_swap = 1'b0;
     setting_write = 1'b0;
     readback_start = 1'b0;
     readback_addr = param_q.addr;
@@ -261,8 +304,10 @@ module bz_regfile
     if (read_valid) begin
       bus_d.rsp.valid = 1'b1;
       bus_d.rsp.rdata = read_data;
-      if (wide_read && !addr[0]) begin
-        bus_d.snapshot = wide_value[WideWidth-1:RegDataWidth];
+      if (is_hist_word && hist_byte == '0) begin
+        bus_d.snapshot = hist_value[HistRegWidth-1:RegDataWidth];
+      end else if (wide_read && !addr[0]) begin
+        bus_d.snapshot = snapshot_t'(wide_value[WideWidth-1:RegDataWidth]);
       end
       if (addr == RegParamData) begin
         param_d.addr   = param_q.addr + ParamSpaceWidth'(1);
@@ -335,6 +380,14 @@ module bz_regfile
           setting_write = 1'b1;
           if (!cfg_q.run) cfg_d.dec_conv_shift = wdata[ShiftWidth-1:0];
         end
+
+        RegHistSetup: begin
+          setting_write = 1'b1;
+          if (!cfg_q.run) cfg_d.hist_setup = bz_hist_setup_t'(wdata[HistSetupWidth-1:0]);
+        end
+
+        // a command in both states, never refused
+        RegHistCtrl: bus_d.hist_swap = wdata[HistCtrlSwapBit];
 
         RegPrbsLen, RegPeriodLen, RegParamAddr, RegParamData, RegShape: bus_d.staging = wdata;
 
@@ -551,7 +604,8 @@ module bz_regfile
         cfg_o.dec_dense_shift,
         cfg_o.dec_conv_shift,
         cfg_o.shape,
-        cfg_o.dead_mask
+        cfg_o.dead_mask,
+        cfg_o.hist_setup
       }
   ));
 
@@ -642,6 +696,40 @@ module bz_regfile
   dead_mask_write_counted :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       write_valid && is_dead_mask && cfg_q.run |=> events_o.refused_write && $stable(cfg_o.dead_mask));
+
+  hist_setup_taken_in_configuration :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      write_valid && addr == RegHistSetup && !cfg_q.run |=>
+      cfg_o.hist_setup == $past(wdata[HistSetupWidth-1:0]) && !events_o.refused_write);
+
+  hist_setup_refused_in_run :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      write_valid && addr == RegHistSetup && cfg_q.run |=>
+      events_o.refused_write && $stable(cfg_o.hist_setup));
+
+  // one swap pulse for each HIST_CTRL write with SWAP set, in either state
+  hist_swap_from_write :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      hist_req_o.swap == $past(write_valid && addr == RegHistCtrl && wdata[HistCtrlSwapBit]));
+
+  hist_ctrl_never_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      write_valid && addr == RegHistCtrl |=> !events_o.refused_write);
+
+  hist_word_in_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      hist_req_o.word < HistWordWidth'(HistWords));
+
+  hist_first_byte_latches_word :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      read_valid && is_hist_word && hist_byte == '0 |=>
+      reg_rsp_o.rdata == $past(hist_value[RegDataWidth-1:0]) &&
+      bus_q.snapshot == $past(hist_value[HistRegWidth-1:RegDataWidth]));
+
+  hist_counters_beside_the_others :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      is_counter |-> (counter_index >= CounterIndexWidth'(FirstHistCounter)) == is_hist_counter &&
+      counter_index < CounterIndexWidth'(NumCounters));
 `endif
 
 endmodule

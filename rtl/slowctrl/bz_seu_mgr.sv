@@ -50,6 +50,9 @@ module bz_seu_mgr
     count_event[CntDecGoldenCorrected] = events_i.dec_golden_corrected;
     count_event[CntDecGoldenUncorrectable] = events_i.dec_golden_uncorrectable;
     count_event[CntDecParityHits] = events_i.dec_parity_hit;
+    count_event[CntHistCorrected] = events_i.hist_corrected;
+    count_event[CntHistUncorrectable] = events_i.hist_uncorrectable;
+    count_event[CntHistParityHits] = events_i.hist_parity_hit;
   end
 
   always_comb begin
@@ -73,6 +76,9 @@ module bz_seu_mgr
     sticky_set[StickyDecGoldenUncorrectable] = events_i.dec_golden_uncorrectable;
     sticky_set[StickyDecParity] = events_i.dec_parity_hit;
     sticky_set[StickyShapeRefused] = events_i.shape_refused;
+    sticky_set[StickyHistCorrected] = events_i.hist_corrected;
+    sticky_set[StickyHistUncorrectable] = events_i.hist_uncorrectable;
+    sticky_set[StickyHistParity] = events_i.hist_parity_hit;
   end
 
   // saturating counters, a clear beats an event

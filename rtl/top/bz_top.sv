@@ -49,6 +49,9 @@ module bz_top
   bz_dec_latents_t dec_latents;
   bz_dec_act_t dec_act;
   bz_dec_rsp_t dec_rsp;
+  bz_hist_score_t hist_score;
+  bz_hist_req_t hist_req;
+  bz_hist_rsp_t hist_rsp;
   logic throttle;
   logic training;
   logic [CrossingWidth-1:0] snap_crossing;
@@ -73,6 +76,7 @@ module bz_top
   bz_events_t i2c_events;
   bz_events_t regfile_events;
   bz_events_t seu_events;
+  bz_events_t hist_events;
   bz_events_t events;
 
   // resets: the weight store's also asserts on an edge, see the design notes
@@ -126,6 +130,7 @@ module bz_top
       .dec_latents_o(dec_latents),
       .dec_act_o    (dec_act),
       .dec_rsp_i    (dec_rsp),
+      .hist_score_o (hist_score),
       .events_o     (encoder_events)
   );
 
@@ -260,13 +265,30 @@ module bz_top
       .sticky_i        (sticky),
       .clear_counters_o(clear_counters),
       .sticky_clear_o  (sticky_clear),
+      .hist_req_o      (hist_req),
+      .hist_rsp_i      (hist_rsp),
       .events_o        (regfile_events)
+  );
+
+  // score histogram beside the trigger path
+  bz_score_hist u_hist (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .slot_i    (slot),
+      .cmd_i     (cmd),
+      .cfg_i     (cfg),
+      .score_i   (hist_score),
+      .dec_rsp_i (dec_rsp),
+      .trig_req_i(trig_req),
+      .hist_req_i(hist_req),
+      .hist_rsp_o(hist_rsp),
+      .events_o  (hist_events)
   );
 
   // event counters and flags
   assign events = timing_events | encoder_events | decoder_events | framer_events |
                   store_events | dec_store_events | buffer_events | readout_events | i2c_events |
-                  regfile_events | seu_events;
+                  regfile_events | seu_events | hist_events;
 
   bz_seu_mgr u_seu (
       .clk_i           (clk_i),

@@ -166,6 +166,7 @@ module tb_decoder;
   int unsigned recon_seen[NumThresholds][2] = '{default: 0};
   int unsigned threshold_at_err = 0;
   int unsigned threshold_below_err = 0;
+  int unsigned err_compared[2] = '{default: 0};
 
   // reference arithmetic, from the formulas of the specification
   function automatic longint round_shift(input longint value, input int shift);
@@ -747,9 +748,15 @@ module tb_decoder;
       check(rsp.suspect == suspect, $sformatf(
             "slot %0d suspect %0b, expected %0b", s.id, rsp.suspect, suspect));
       if (rsp.suspect) suspect_responses++;
+      check(rsp.err == u_decoder.err_q, $sformatf(
+            "slot %0d response err %0d, err_q %0d", s.id, rsp.err, u_decoder.err_q));
       if (!s.upset) begin
         check(longint'(u_decoder.err_q) == s.err, $sformatf(
               "slot %0d err %0d, expected %0d", s.id, u_decoder.err_q, s.err));
+        // err goes out for the histogram whether the decoder is enabled or not
+        check(longint'(rsp.err) == s.err, $sformatf(
+              "slot %0d response err %0d, expected %0d", s.id, rsp.err, s.err));
+        err_compared[decoder_enabled(cfg)]++;
         check(rsp.recon == s.recon, $sformatf(
               "slot %0d recon %b, expected %b (err %0d)", s.id, rsp.recon, s.recon, s.err));
         if (s.err == ErrMax) err_max_seen++;
@@ -1145,12 +1152,16 @@ module tb_decoder;
     check(threshold_at_err > 100 && threshold_below_err > 100, $sformatf(
           "thresholds at and just below the error: %0d, %0d", threshold_at_err, threshold_below_err
           ));
+    check(err_compared[0] > 50 && err_compared[1] > 50, $sformatf(
+          "response err compared %0d times disabled, %0d enabled", err_compared[0],
+          err_compared[1]));
 
     $display("h' at 0, at 255 and inside: %0d, %0d, %0d", hidden_zero, hidden_full, hidden_inside);
     $display("x' at 0, at 255 and inside: %0d, %0d, %0d", grid_zero, grid_full, grid_inside);
     $display("errors: largest %0d, below 16 bits %0d, above %0d", err_max_seen, err_small,
              err_wide);
     $display("thresholds at the error %0d, just below %0d", threshold_at_err, threshold_below_err);
+    $display("response err compared disabled %0d, enabled %0d", err_compared[0], err_compared[1]);
     $display("slots %0d, checks %0d, errors %0d", slots_sent, checks, errors);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");

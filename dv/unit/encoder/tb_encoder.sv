@@ -5,6 +5,7 @@ module tb_encoder;
 
   localparam int unsigned RequestCycle = 30;
   localparam int unsigned LatentsCycle = 13;
+  localparam int unsigned ScoreCycle = 18;
   localparam int unsigned ActCycle = 5;
   localparam int unsigned DecoderCycles = 15;
   localparam int unsigned ModeSlots = 24;
@@ -81,6 +82,7 @@ module tb_encoder;
   bz_dec_latents_t dec_latents;
   bz_dec_act_t dec_act;
   bz_dec_rsp_t dec_rsp = '0;
+  bz_hist_score_t hist_score;
   bz_events_t events;
 
   bz_encoder u_encoder (
@@ -99,6 +101,7 @@ module tb_encoder;
       .dec_latents_o(dec_latents),
       .dec_act_o    (dec_act),
       .dec_rsp_i    (dec_rsp),
+      .hist_score_o (hist_score),
       .events_o     (events)
   );
 
@@ -367,7 +370,28 @@ module tb_encoder;
         dec_rsp.valid = 1'b1;
         dec_rsp.recon = answers[slot_number].recon;
         dec_rsp.suspect = answers[slot_number].suspect;
+        // err is the histogram's and must not reach the request. It is hashed from the
+        // slot rather than drawn, so that the draws of the other stimuli stay as they were.
+        dec_rsp.err = ErrWidth'(32'(slot_number) * 32'h9E37_79B1);
       end
+    end
+  end
+
+  // scores for the histogram, one in cycle 18 of every slot after lock
+  longint hist_scores[int];
+  int unsigned hist_scores_compared = 0;
+  int unsigned hist_scores_missing = 0;
+
+  always @(posedge clk) begin
+    if (rst_n == 3'b111 && hist_score.valid) begin
+      int slot_number;
+      check(lock_cycle >= 0 && (int'(cycle) - lock_cycle - 3 - int'(ScoreCycle)) %
+              int'(WordsPerFrame) == 0, $sformatf("histogram score in cycle %0d, off the slot grid",
+                                                  cycle));
+      slot_number = slot_of(cycle, ScoreCycle);
+      check(slot_number >= 0 && !hist_scores.exists(slot_number), $sformatf(
+            "second histogram score for slot %0d", slot_number));
+      hist_scores[slot_number] = longint'(hist_score.score);
     end
   end
 
@@ -440,6 +464,10 @@ module tb_encoder;
     if (!cfg.run) run_low_cycles.push_back(cycle);
     if (trig_req.valid) begin
       requests++;
+      if (!hist_scores.exists(slot_of(cycle, RequestCycle))) begin
+        hist_scores_missing++;
+        check(0, $sformatf("no histogram score for the slot of the request in cycle %0d", cycle));
+      end
       if (expected.size() == 0) begin
         check(!trig_req.present, "frame present in a slot after the input stopped");
       end else begin
@@ -553,6 +581,12 @@ module tb_encoder;
           end
           check(int'(trig_req.esum) == item.esum, $sformatf(
                 "slot %0d esum %0d, expected %0d", item.slot, trig_req.esum, item.esum));
+          if (hist_scores.exists(item.slot)) begin
+            check(hist_scores[item.slot] == item.score, $sformatf(
+                  "slot %0d histogram score %0d, expected %0d", item.slot,
+                  hist_scores[item.slot], item.score));
+            hist_scores_compared++;
+          end
         end
       end
     end
@@ -873,6 +907,10 @@ module tb_encoder;
     repeat (RequestCycle + 8) @(negedge clk);
 
     check(expected.size() == 0, $sformatf("%0d slots without a request", expected.size()));
+    check(hist_scores_compared == present_checked, $sformatf(
+          "%0d histogram scores compared for %0d frames", hist_scores_compared, present_checked));
+    check(hist_scores_missing == 0 && hist_scores.num() >= requests, $sformatf(
+          "%0d histogram scores for %0d requests", hist_scores.num(), requests));
     check(present_checked > 150, $sformatf("only %0d frames compared", present_checked));
     check(suspect_before_modes >= 36 && suspect_before_modes < 80, $sformatf(
           "%0d suspect slots before the mode changes", suspect_before_modes));
@@ -907,6 +945,8 @@ module tb_encoder;
     foreach (shape_compared[i]) $display("shape %0d: %0d frames compared", i, shape_compared[i]);
     $display("requests %0d, frames compared %0d, suspect %0d, checks %0d, errors %0d", requests,
              present_checked, suspect_seen, checks, errors);
+    $display("histogram scores %0d, compared with the model %0d", hist_scores.num(),
+             hist_scores_compared);
     $display("decoder: flagged %0d, ignored %0d, frames decided by a recon bit %0d",
              decoder_flagged, decoder_ignored, recon_decided);
     $display("frames compared in the mode changes %0d, distance bits set in %0d and %0d",

@@ -28,10 +28,12 @@ module tb_slowctrl;
       dec_dense_shift: 5'd6,
       dec_conv_shift: 5'd8,
       shape: 15'h07FF,
-      dead_mask: '0
+      dead_mask: '0,
+      hist_setup: 7'h40
   };
   localparam int unsigned Rates[3] = '{100, 400, 1000};
   localparam logic [6:0] OtherAddrs[5] = '{7'h48, 7'h4C, 7'h4F, 7'h50, 7'h2D};
+  localparam int unsigned HistCounters = NumCounters - FirstHistCounter;
 
   // clock, reset and watchdog
   logic clk = 1'b0;
@@ -117,6 +119,8 @@ module tb_slowctrl;
   logic [NumSticky-1:0] sticky;
   logic [NumSticky-1:0] sticky_clear;
   logic clear_counters;
+  bz_hist_req_t hist_req;
+  bz_hist_rsp_t hist_rsp;
   bz_events_t i2c_events;
   bz_events_t regfile_events;
   bz_events_t seu_events;
@@ -158,6 +162,8 @@ module tb_slowctrl;
       .sticky_i(sticky),
       .clear_counters_o(clear_counters),
       .sticky_clear_o(sticky_clear),
+      .hist_req_o(hist_req),
+      .hist_rsp_i(hist_rsp),
       .events_o(regfile_events)
   );
 
@@ -171,6 +177,31 @@ module tb_slowctrl;
       .sticky_o(sticky),
       .events_o(seu_events)
   );
+
+  // Histogram stand-in. It answers the word named by the bus request in the same cycle, as
+  // the frozen bank does.
+  logic [HistCountWidth-1:0] hist_count[HistWords];
+  bit hist_uncorrectable[HistWords];
+  logic [HistSeqWidth-1:0] hist_seq = '0;
+  logic [HistSetupWidth-1:0] hist_last_setup = '0;
+  logic [CrossingWidth-1:0] hist_last_crossing = '0;
+  logic [PeriodWidth-1:0] hist_last_period = '0;
+
+  always_comb begin
+    hist_rsp = '0;
+    hist_rsp.seq = hist_seq;
+    hist_rsp.last_setup = bz_hist_setup_t'(hist_last_setup);
+    hist_rsp.last_crossing = hist_last_crossing;
+    hist_rsp.last_period = hist_last_period;
+    if (int'(hist_req.word) < HistWords) begin
+      hist_rsp.count = hist_count[hist_req.word];
+      hist_rsp.uncorrectable = hist_uncorrectable[hist_req.word];
+    end
+  end
+
+  function automatic logic [31:0] hist_word_value(input int unsigned word);
+    return {hist_uncorrectable[word], 7'b0, hist_count[word]};
+  endfunction
 
   // Weight store stand-ins. Each answers its readbacks in order after a delay of its own, so
   // that a slow store can answer an old readback after the other store has answered a newer one.
@@ -320,7 +351,9 @@ module tb_slowctrl;
     bit readback_uncorrectable;
     bit readback_valid;
     logic [7:0] staging;
-    logic [7:0] snapshot;
+    logic [23:0] snapshot;
+    logic [6:0] hist_setup;
+    int unsigned hist_swaps;
     int unsigned counter[NumCounters];
     logic [NumSticky-1:0] sticky;
     logic [7:0] pointer;
@@ -355,6 +388,8 @@ module tb_slowctrl;
     model.readback_valid = 0;
     model.staging = 0;
     model.snapshot = 0;
+    model.hist_setup = 7'h40;
+    model.hist_swaps = 0;
     foreach (model.counter[i]) model.counter[i] = 0;
     model.sticky  = '0;
     model.pointer = 0;
@@ -429,8 +464,15 @@ module tb_slowctrl;
     return (pointer == 8'h17) ? 8'h16 : pointer + 8'd1;
   endfunction
 
+  // counters 0 to 21 from 0x20, 22 to 24 from 0x5C
+  function automatic int model_counter_at(input logic [7:0] base);
+    if (base >= 8'h20 && base < 8'h20 + 2 * FirstHistCounter) return (base - 8'h20) / 2;
+    if (base >= 8'h5C && base < 8'h5C + 2 * HistCounters) return FirstHistCounter + (base - 8'h5C) / 2;
+    return -1;
+  endfunction
+
   function automatic logic [15:0] model_wide(input logic [7:0] base);
-    if (base >= 8'h20 && base < 8'h20 + 2 * NumCounters) return 16'(model.counter[(base-8'h20)/2]);
+    if (model_counter_at(base) >= 0) return 16'(model.counter[model_counter_at(base)]);
     case (base)
       8'h0E:   return model.prbs_len;
       8'h10:   return 16'(model.period_len);
@@ -441,25 +483,42 @@ module tb_slowctrl;
       8'h1E:   return snap_period;
       8'h50:   return dec_store_bad_valid ? 16'h8000 | 16'(DecBase + dec_store_bad_addr) : 16'h0000;
       8'h52:   return 16'(model.shape);
+      8'h66:   return 16'(hist_last_crossing);
+      8'h68:   return hist_last_period;
       default: return 16'hxxxx;
     endcase
   endfunction
 
   function automatic bit model_is_wide(input logic [7:0] addr);
     logic [7:0] base = {addr[7:1], 1'b0};
-    if (base >= 8'h20 && base < 8'h20 + 2 * NumCounters) return 1;
-    return base inside {8'h0E, 8'h10, 8'h14, 8'h16, 8'h1A, 8'h1C, 8'h1E, 8'h50, 8'h52};
+    if (model_counter_at(base) >= 0) return 1;
+    return base inside {8'h0E, 8'h10, 8'h14, 8'h16, 8'h1A, 8'h1C, 8'h1E, 8'h50, 8'h52, 8'h66, 8'h68};
+  endfunction
+
+  // HIST_BIN0 to HIST_EXCLUDED, four bytes each
+  function automatic bit model_is_hist_word(input logic [7:0] addr);
+    return addr >= 8'h70 && addr <= 8'hF3;
   endfunction
 
   function automatic logic [7:0] model_read(input logic [7:0] addr);
     logic [7:0] value = 0;
+    if (model_is_hist_word(addr)) begin
+      if (addr[1:0] == 2'd0) begin
+        logic [31:0] word = hist_word_value((addr - 8'h70) / 4);
+        value = word[7:0];
+        model.snapshot = word[31:8];
+      end else begin
+        value = model.snapshot[8*(addr[1:0]-1)+:8];
+      end
+      return value;
+    end
     if (model_is_wide(addr)) begin
       if (addr[0]) begin
-        value = model.snapshot;
+        value = model.snapshot[7:0];
       end else begin
         logic [15:0] wide = model_wide(addr);
         value = wide[7:0];
-        model.snapshot = wide[15:8];
+        model.snapshot = {16'h0000, wide[15:8]};
         if (addr == 8'h16) begin
           model.param_addr++;
           model_readback();
@@ -469,7 +528,7 @@ module tb_slowctrl;
     end
     case (addr)
       8'h00: value = 8'hB2;
-      8'h01: value = 8'h05;
+      8'h01: value = 8'h06;
       8'h02: value = {7'b0, model.run_request};
       8'h03:
       value = {
@@ -485,7 +544,7 @@ module tb_slowctrl;
       8'h04: value = model.sticky[7:0];
       8'h05: value = model.sticky[15:8];
       8'h06: value = {4'b0, model.anomaly_mode};
-      8'h07: value = {6'b0, model.sticky[17:16]};
+      8'h07: value = {3'b0, model.sticky[20:16]};
       8'h08: value = model.latency;
       8'h09: value = {3'b0, model.act_shift};
       8'h0A: value = {3'b0, model.conv_shift};
@@ -497,6 +556,9 @@ module tb_slowctrl;
       8'h18: value = {6'b0, model.readback_valid, model.readback_uncorrectable};
       8'h54, 8'h55, 8'h56, 8'h57, 8'h58, 8'h59, 8'h5A, 8'h5B:
       value = model.dead_mask[8*(addr-8'h54)+:8];
+      8'h62: value = {1'b0, model.hist_setup};
+      8'h64: value = {1'b0, hist_last_setup};
+      8'h6F: value = hist_seq;
       default: value = 0;
     endcase
     return value;
@@ -511,7 +573,7 @@ module tb_slowctrl;
       end
       8'h04: model.sticky[7:0] &= ~data;
       8'h05: model.sticky[15:8] &= ~data;
-      8'h07: model.sticky[17:16] &= ~data[1:0];
+      8'h07: model.sticky[20:16] &= ~data[4:0];
       8'h08: begin
         if (data < LatencyMin || data > LatencyMax) model_refuse(1);
         else if (model.run) model_refuse(0);
@@ -544,6 +606,11 @@ module tb_slowctrl;
         if (model.run) model_refuse(0);
         else model.dead_mask[8*(addr-8'h54)+:8] = data;
       end
+      8'h62: begin
+        if (model.run) model_refuse(0);
+        else model.hist_setup = data[6:0];
+      end
+      8'h63: if (data[0]) model.hist_swaps++;
       8'h0E, 8'h10, 8'h14, 8'h16, 8'h52: model.staging = data;
       8'h15: begin
         model.param_addr = {data[4:0], model.staging};
@@ -596,6 +663,9 @@ module tb_slowctrl;
     bits[19] = e.dec_golden_corrected;
     bits[20] = e.dec_golden_uncorrectable;
     bits[21] = e.dec_parity_hit;
+    bits[22] = e.hist_corrected;
+    bits[23] = e.hist_uncorrectable;
+    bits[24] = e.hist_parity_hit;
     if (count) for (int i = 0; i < NumCounters; i++) if (bits[i]) model_count(i);
     model.sticky[0] |= e.tmr_mismatch;
     model.sticky[1] |= e.golden_corrected;
@@ -615,6 +685,9 @@ module tb_slowctrl;
     model.sticky[15] |= e.dec_golden_uncorrectable;
     model.sticky[16] |= e.dec_parity_hit;
     model.sticky[17] |= e.shape_refused;
+    model.sticky[18] |= e.hist_corrected;
+    model.sticky[19] |= e.hist_uncorrectable;
+    model.sticky[20] |= e.hist_parity_hit;
   endfunction
 
   task automatic pulse_events(input bz_events_t e, input int unsigned n);
@@ -638,6 +711,21 @@ module tb_slowctrl;
       end else begin
         model_events(tb_events, 1'b1);
       end
+    end
+  end
+
+  // every swap pulse lasts one cycle and follows a HIST_CTRL write with SWAP set
+  logic hist_swap_requested;
+  int unsigned hist_swaps_seen = 0;
+
+  always @(posedge clk) begin
+    hist_swap_requested <= reg_req.valid && reg_req.write && reg_req.addr == RegHistCtrl &&
+        reg_req.wdata[HistCtrlSwapBit];
+    if (rst_n == 3'b111) begin
+      check(hist_req.swap == hist_swap_requested, $sformatf(
+            "histogram swap %0b, a HIST_CTRL write with SWAP %0s", hist_req.swap,
+            hist_swap_requested ? "one cycle earlier" : "not seen"));
+      if (hist_req.swap) hist_swaps_seen++;
     end
   end
 
@@ -796,9 +884,9 @@ module tb_slowctrl;
   endtask
 
   // pointer write, repeated start, then reads
-  task automatic reg_read(input logic [7:0] pointer, input int unsigned count);
+  task automatic reg_read_bytes(input logic [7:0] pointer, input int unsigned count,
+                                output logic [7:0] data[$]);
     bit ack;
-    logic [7:0] data[$];
     i2c_start();
     i2c_write_byte({TargetAddr, 1'b0}, ack);
     check(ack, "address not acknowledged on pointer write");
@@ -807,6 +895,11 @@ module tb_slowctrl;
     model.pointer = pointer;
     read_bytes(count, data);
     i2c_stop();
+  endtask
+
+  task automatic reg_read(input logic [7:0] pointer, input int unsigned count);
+    logic [7:0] data[$];
+    reg_read_bytes(pointer, count, data);
   endtask
 
   task automatic check_loads();
@@ -827,6 +920,12 @@ module tb_slowctrl;
   task automatic check_all_registers();
     reg_read(8'h00, 22);
     reg_read(8'h18, 8'h54 - 8'h18);
+    reg_read(8'h5C, 8'h70 - 8'h5C);
+  endtask
+
+  task automatic read_counters();
+    reg_read(8'h20, 2 * FirstHistCounter);
+    reg_read(8'h5C, 2 * HistCounters);
   endtask
 
   // every writable register with random legal values, then read back
@@ -954,6 +1053,10 @@ module tb_slowctrl;
     end
     dec_golden_bad[7] = 1'b1;
     dec_golden_bad[DecParamWords-1] = 1'b1;
+    for (int w = 0; w < HistWords; w++) begin
+      hist_count[w] = HistCountWidth'($urandom);
+      hist_uncorrectable[w] = 1'b0;
+    end
     for (int i = 0; i < GoldenWords; i++) begin
       golden_expect[i] = golden[i];
       golden_bad_expect[i] = golden_bad[i];
@@ -1000,6 +1103,8 @@ module tb_slowctrl;
     check(readback_requests == 2, "PARAM_DATA reads did not start readbacks");
     check(cfg == CfgReset, "cfg_o reset values");
     check(cfg.shape == ShapeReset, "SHAPE reset value");
+    check(cfg.hist_setup == 7'h40 && HistSetupReset == 7'h40, "HIST_SETUP reset value");
+    check(VersionValue == 8'h06, "VERSION of the register map");
 
     // every register at every rate
     foreach (Rates[k]) begin
@@ -1301,6 +1406,130 @@ module tb_slowctrl;
       check(cfg.dead_mask == '0, "DEAD_MASK not cleared");
     end
 
+    // Score histogram. HIST_SETUP is a setting, HIST_CTRL a command taken in both states,
+    // each bank word is read as four bytes latched by its first, and counters 22 to 24 and
+    // flags 18 to 20 have their own addresses.
+    $display("test: score histogram");
+    begin
+      logic [6:0] setups[5];
+      logic [7:0] data[$];
+      int unsigned refused_before;
+      int unsigned swaps_before;
+      int unsigned model_swaps_before;
+      int unsigned counts_before[HistCounters];
+
+      setups = '{7'h00, 7'h7F, 7'h3F, 7'h41, 7'h2A};
+      foreach (setups[i]) begin
+        refused_before = counters[CntRefusedWrites];
+        reg_write(8'h62, {{1'(i % 2), setups[i]}});
+        check(cfg.hist_setup == setups[i], $sformatf(
+              "HIST_SETUP holds %02h, expected %02h", cfg.hist_setup, setups[i]));
+        check(counters[CntRefusedWrites] == refused_before, "HIST_SETUP write counted as refused");
+        reg_read(8'h62, 1);
+      end
+      reg_write(8'h62, {8'hC0});
+      check(cfg.hist_setup == 7'h40, "HIST_SETUP not written back to 40");
+
+      swaps_before = hist_swaps_seen;
+      model_swaps_before = model.hist_swaps;
+      reg_write(8'h63, {8'h01});
+      reg_write(8'h63, {8'hFE});
+      reg_write(8'h63, {8'hFF});
+      reg_read(8'h62, 2);
+      check(hist_swaps_seen == swaps_before + 2, $sformatf(
+            "%0d swap pulses in the configuration state, expected 2",
+            hist_swaps_seen - swaps_before));
+      check(model.hist_swaps - model_swaps_before == 2, "model missed a HIST_CTRL write");
+
+      reg_write(8'h04, {8'hFF, 8'hFF, 8'h00, 8'h1F});
+      reg_write(8'h02, {8'h01});
+      wait_cycles(4);
+      check(cfg.run, "run state not entered for the histogram writes");
+      refused_before = counters[CntRefusedWrites];
+      reg_write(8'h62, {8'h23});
+      check(cfg.hist_setup == 7'h40, "HIST_SETUP written in the run state");
+      check(counters[CntRefusedWrites] == refused_before + 1, $sformatf(
+            "HIST_SETUP in the run state: REFUSED_WRITES %0d, expected %0d",
+            counters[CntRefusedWrites], refused_before + 1));
+      check(sticky[StickyRefused] && !sticky[StickyShapeRefused] && !sticky[StickyLatencyRefused],
+            "HIST_SETUP in the run state: REFUSED alone expected");
+      swaps_before = hist_swaps_seen;
+      refused_before = counters[CntRefusedWrites];
+      reg_write(8'h63, {8'h01});
+      reg_write(8'h63, {8'h01, 8'h5A});
+      check(hist_swaps_seen == swaps_before + 2, $sformatf(
+            "%0d swap pulses in the run state, expected 2", hist_swaps_seen - swaps_before));
+      check(counters[CntRefusedWrites] == refused_before, "HIST_CTRL refused in the run state");
+      reg_read(8'h62, 3);
+      reg_read(8'h04, 4);
+      reg_write(8'h02, {8'h00});
+
+      // HIST_SEQ and the values latched with the frozen bank
+      hist_seq = 8'hA7;
+      hist_last_setup = 7'h2B;
+      hist_last_crossing = 12'hC35;
+      hist_last_period = 16'h9E1D;
+      reg_read(8'h64, 8'h70 - 8'h64);
+
+      // counts at both ends of the range and marked words, then HIST_SEQ and the whole bank
+      // in one read
+      for (int w = 0; w < HistWords; w++) begin
+        hist_count[w] = HistCountWidth'($urandom);
+        hist_uncorrectable[w] = (w % 5 == 3);
+      end
+      hist_count[0] = '1;
+      hist_count[1] = '0;
+      hist_count[2] = '1;
+      hist_uncorrectable[2] = 1'b1;
+      hist_uncorrectable[HistExcluded] = 1'b1;
+      reg_read_bytes(8'h6F, 1 + 4 * HistWords, data);
+      check(data[0] == hist_seq, "HIST_SEQ ahead of the bank");
+      for (int w = 0; w < HistWords; w++) begin
+        logic [31:0] word;
+        word = {data[4+4*w], data[3+4*w], data[2+4*w], data[1+4*w]};
+        check(word == {hist_uncorrectable[w], 7'b0, hist_count[w]}, $sformatf(
+              "bank word %0d read as %08h, expected %08h", w, word,
+              {hist_uncorrectable[w], 7'b0, hist_count[w]}));
+      end
+
+      // the first byte latches the word, so a change after it does not reach bytes 1 to 3
+      hist_count[9] = 24'h123456;
+      hist_uncorrectable[9] = 1'b1;
+      reg_read(8'h70 + 4 * 9, 1);
+      hist_count[9] = 24'hABCDEF;
+      hist_uncorrectable[9] = 1'b0;
+      reg_read_bytes(8'h71 + 4 * 9, 3, data);
+      check(data.size() == 3 && data[0] == 8'h34 && data[1] == 8'h12 && data[2] == 8'h80,
+            "bytes 1 to 3 of HIST_BIN9 not from the word latched by byte 0");
+      reg_read(8'h70 + 4 * 9, 4);
+      reg_read(8'hF0, 4 + 12 + 2);
+      reg_read(8'h1C, 2);
+
+      // counters 22 to 24 beside the others, and sticky flags 18 to 20 in STICKY2
+      reg_write(8'h07, {8'h1F});
+      foreach (counts_before[i]) counts_before[i] = counters[FirstHistCounter+i];
+      pulse_events('{hist_corrected: 1'b1, default: 1'b0}, 3);
+      pulse_events('{hist_uncorrectable: 1'b1, default: 1'b0}, 5);
+      pulse_events('{hist_parity_hit: 1'b1, default: 1'b0}, 7);
+      check(counters[CntHistCorrected] == counts_before[0] + 3 &&
+              counters[CntHistUncorrectable] == counts_before[1] + 5 &&
+              counters[CntHistParityHits] == counts_before[2] + 7, $sformatf(
+            "histogram counters %0d, %0d and %0d", counters[CntHistCorrected],
+            counters[CntHistUncorrectable], counters[CntHistParityHits]));
+      reg_read(8'h5C, 2 * HistCounters);
+      reg_read(8'h48, 8);
+      reg_read(8'h07, 1);
+      check(sticky[StickyHistCorrected] && sticky[StickyHistUncorrectable] &&
+              sticky[StickyHistParity], "histogram flags not set");
+      reg_write(8'h07, {8'h08});
+      check(sticky[StickyHistCorrected] && !sticky[StickyHistUncorrectable] &&
+              sticky[StickyHistParity], "STICKY2 bit 3 did not clear HIST_UNCORRECTABLE alone");
+      reg_read(8'h07, 1);
+      reg_write(8'h07, {8'h14});
+      check(sticky[20:16] == '0, "histogram flags not cleared through STICKY2");
+      reg_read(8'h04, 4);
+    end
+
     // wide registers through the snapshot
     $display("test: snapshot");
     reg_write(8'h02, {8'h02});
@@ -1374,9 +1603,9 @@ module tb_slowctrl;
     // saturation and clear
     $display("test: counters saturate and clear");
     pulse_events('{default: 1'b1}, CounterMax + 5);
-    reg_read(8'h20, 2 * NumCounters);
+    read_counters();
     reg_write(8'h02, {8'h02});
-    reg_read(8'h20, 2 * NumCounters);
+    read_counters();
 
     // a held counter below saturation, so a clear that lost to the event would show
     pulse_events('{accept: 1'b1, default: 1'b0}, 10);
@@ -1395,7 +1624,7 @@ module tb_slowctrl;
     @(negedge clk);
     tb_events = '0;
     check(clear_seen == 1, "CTRL.CLEAR pulse not seen");
-    reg_read(8'h20, 2 * NumCounters);
+    read_counters();
 
     // run request waits for the weight store
     $display("test: run request");
