@@ -47,6 +47,7 @@ test_of() {
     rtl/store/*) echo unit-store ;;
     rtl/slowctrl/*) echo unit-slowctrl ;;
     rtl/buffer/*|rtl/readout/*) echo unit-readout ;;
+    rtl/hist/*) echo unit-hist ;;
     *) echo top-main ;;
   esac
 }
@@ -105,6 +106,29 @@ candidates() {
     fi
 }
 
+# An entry FILE:FIRST-LAST in DRAW_CONTROL or DRAW_DATAPATH keeps only those lines of the
+# file, so that the control and datapath lines of one unit can be drawn apart. Files named
+# without a range keep every line.
+in_ranges() {
+  awk -v spec="$1" '
+    BEGIN {
+      count = split(spec, entry, " ")
+      for (i = 1; i <= count; i++) {
+        if (split(entry[i], part, ":") == 2 && split(part[2], bound, "-") == 2) {
+          ranges++; file[ranges] = part[1]; first[ranges] = bound[1]; last[ranges] = bound[2]
+          ranged[part[1]] = 1
+        }
+      }
+    }
+    {
+      split($0, part, ":")
+      if (!(part[1] in ranged)) { print; next }
+      for (i = 1; i <= ranges; i++) {
+        if (file[i] == part[1] && part[2] + 0 >= first[i] + 0 && part[2] + 0 <= last[i] + 0) { print; next }
+      }
+    }'
+}
+
 # highest row number ever used, counting rows that left the table
 last_number() {
   cat "$table" "$removed" 2> /dev/null | grep -oE '^M[0-9]+' | sed -e 's/^M0*//' | sort -n | tail -n 1
@@ -118,20 +142,24 @@ draw() {
     echo "DRAW_SINCE: no commit $DRAW_SINCE" >&2
     return 1
   fi
-  control=$(ls ${DRAW_CONTROL:-rtl/timing/*.sv rtl/framer/*.sv rtl/store/*.sv rtl/buffer/*.sv rtl/readout/*.sv rtl/slowctrl/*.sv rtl/common/bz_tmr_reg.sv rtl/common/bz_secded_dec.sv})
-  datapath=$(ls ${DRAW_DATAPATH:-rtl/encoder/*.sv rtl/decoder/*.sv})
+  local control_spec=${DRAW_CONTROL:-rtl/timing/*.sv rtl/framer/*.sv rtl/store/*.sv rtl/buffer/*.sv rtl/readout/*.sv rtl/slowctrl/*.sv rtl/common/bz_tmr_reg.sv rtl/common/bz_secded_dec.sv}
+  local datapath_spec=${DRAW_DATAPATH:-rtl/encoder/*.sv rtl/decoder/*.sv}
+  control=$(ls $(sed -e 's/:[0-9-]*//g' <<< "$control_spec") | sort -u)
+  datapath=$(ls $(sed -e 's/:[0-9-]*//g' <<< "$datapath_spec") | sort -u)
   mkdir -p "$(dirname "$table")"
   [ -f "$table" ] || printf 'id\tkind\tfile\tline\told\tnew\ttest\n' > "$table"
   for kind in control datapath; do
     local files n next before
-    if [ "$kind" = control ]; then files=$control; n=$half; else files=$datapath; n=$(( count - half )); fi
+    local spec
+    if [ "$kind" = control ]; then files=$control; spec=$control_spec; n=$half
+    else files=$datapath; spec=$datapath_spec; n=$(( count - half )); fi
     if [ -n "$only" ]; then
       [ "$kind" = "$only" ] && n=$count || n=0
     fi
     next=$(( $(last_number) + 1 ))
     before=$(wc -l < "$table")
     # a line that is already a row, or left the table, is not drawn again
-    candidates "$files" |
+    candidates "$files" | in_ranges "$spec" |
       awk -F'\t' 'NR == FNR { if (FNR > 1) taken[$3 "\t" $5] = 1; next }
         { split($0, part, ":"); text = substr($0, length(part[1]) + length(part[2]) + 3)
           sub(/^[ \t]+/, "", text); if (!((part[1] "\t" text) in taken)) print }' \
