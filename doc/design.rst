@@ -767,7 +767,9 @@ bank, and its update writes that bank after the swap.
 The host's read takes the word named by ``hist_req_i.word`` from the frozen bank,
 decodes it and sets ``uncorrectable`` for a double error or a mark, all
 combinationally in the cycle of the bus request, so the register file registers it
-like any other read. ``hist_rsp_o`` also carries ``u_seq`` and ``u_last``.
+like any other read. Each frozen word is decoded by its own ``bz_secded_dec`` ahead of
+the word select, because a single decoder behind the select left too little of the
+cycle for the register file's read multiplexer. ``hist_rsp_o`` also carries ``u_seq`` and ``u_last``.
 
 ======================  ========================================================
 Register                Contents

@@ -910,7 +910,7 @@ decodes the word it reads:
 The bin of a frame waits in parity-protected registers from the cycle after its value
 is known until cycle 30. When one of them fails parity while it holds the bin of a
 frame, the frame is counted in EXCLUDED and HIST_PARITY_HITS counts one, once per
-frame. Such a hit sets no suspect bit and does not count in PARITY_HITS, because the
+frame, whatever other cause also excludes the frame. Such a hit sets no suspect bit and does not count in PARITY_HITS, because the
 trigger frame does not use the value. A hit in a register that holds no frame's bin
 is not counted.
 

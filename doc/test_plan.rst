@@ -296,7 +296,7 @@ Slow control
        ``register_read.name.param_addr``, ``register_read.name.param_data``,
        ``register_read.name.param_status``, ``register_read.name.bad_addr``,
        ``register_read.name.snap_crossing``, ``register_read.name.snap_period``,
-       ``register_read.name.unmapped``, ``counter_read.index.counter[0..21]``
+       ``register_read.name.unmapped``, ``counter_read.index.counter[0..24]``
    * - Every writable register written, read-only and unmapped writes ignored
      - ``unit-slowctrl``, ``top-i2c``
      - ``register_write.name.ctrl``, ``register_write.name.sticky0``,
@@ -332,7 +332,7 @@ Flags and counters
 Every event counter and sticky flag is compared with the model in the tests that
 raise it, and CTRL.CLEAR and write-1-to-clear in ``unit-slowctrl`` and ``top-i2c``.
 Saturation at 65,535 is reached by DROPPED_ACCEPTS in ``top-lost``. The counter
-reads are covered by ``counter_read.index.counter[0..21]``.
+reads are covered by ``counter_read.index.counter[0..24]``.
 
 Decoder
 -------
@@ -512,7 +512,7 @@ channel of row 2, 4 or 6 with a live upper neighbor, which arrived in the previo
        masked energies left out of E
      - ``unit-capture``
      - none
-   * - DEAD_MASK0 to DEAD_MASK7 at 0 after reset and VERSION 0x05, each register written
+   * - DEAD_MASK0 to DEAD_MASK7 at 0 after reset and VERSION 0x06, each register written
        and read back alone and in one transfer, every write in the run state refused
        (register kept, REFUSED_WRITES once per byte, REFUSED alone), slots in flight
        during a write in the configuration state suspect
@@ -611,7 +611,7 @@ only the half link's field can be exceeded and the full link has no such point.
        SHAPE_REFUSED
      - ``unit-slowctrl``
      - none
-   * - VERSION 0x05 and SHAPE 0x07FF after reset, the widest half-link format of each W
+   * - VERSION 0x06 and SHAPE 0x07FF after reset, the widest half-link format of each W
        read back, more latents than the half link's field holds at each W, LATENT_BITS 5 to 7 on
        both links, 0xFC1B and 0x7FFF refused (SHAPE kept, REFUSED_WRITES once, REFUSED
        and SHAPE_REFUSED, each cleared by writing 1), every W on the full link taken,
@@ -719,6 +719,89 @@ only the half link's field can be exceeded and the full link has no such point.
        model, every other frame clean, PARITY_HITS and SUSPECT_FRAMES one per flip
      - ``top-half_parity_upset``
      - none
+
+Score histogram
+---------------
+
+The histogram tests read the frozen bank over I2C as a host does: HIST_SEQ and the 33
+words in one transfer from 0x6F, then the latched values and HIST_SEQ in a second
+transfer from 0x64. The values are kept only when both HIST_SEQ agree, and every kept
+value is compared with the histogram model in ``dv/model``. The model takes the score
+and err of each frame from the chain model and the suspect bit from the trigger link,
+once the environment has compared the frame, and counts the frame in the bank active in
+its cycle 30. The block takes a host command somewhere between the last bit of its data
+byte and the end of the I2C transfer, so the model keeps every slot boundary of that
+window as a candidate. The next read of HIST_SEQ and the latched values must match
+exactly one outcome, and it is resolved before any word is compared. Each histogram test
+prints the number of values it compared and fails when that is below the number it
+planned.
+
+The histogram cover points are sampled from values found equal to the model. Each word
+read gives its SECDED outcome and, when it holds a count, its word. A whole bank gives
+its setting, the causes that sent frames to EXCLUDED or nowhere and the outcomes of its
+updates. The latched values of a period give the causes of the swap that closed it and
+any snapshot command that met HIST_SNAPSHOT clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Bins, shifts and sources, exclusion causes, swaps with their causes and latched
+       values, host commands within a take-over window, SECDED decoding of bank words
+       with marks and saturation, and deposits against the update and swap cycles, in
+       the model alone; HIST_SETUP, HIST_CTRL, the latched values, HIST_SEQ, the words,
+       counters 22 to 24 and flags 18 to 20 in the register model
+     - ``unit-model``
+     - none
+   * - Shower traffic with suspect frames from a stretch in the configuration state,
+       score at shift 0 (every other frame in bin 31), five host and five snapshot swaps
+       with the latched values read after each, a read across a snapshot swap
+       discarded and read again, a host swap met by a snapshot swap at its boundary
+       (one swap), snapshot commands with HIST_SNAPSHOT clear (no swap), and the
+       setting changes that swap with the latched setting
+     - ``top-hist_swaps``
+     - ``hist_swap.cause.snapshot``, ``hist_swap.cause.host``,
+       ``hist_swap.cause.setting``, ``hist_swap.cause.two_in_one_slot``,
+       ``hist_swap.cause.snapshot_ignored``, ``hist_exclusion.cause.suspect``,
+       ``hist_setting.shift.zero``, ``register_write.name.hist_ctrl``,
+       ``register_read.name.hist_seq``, ``register_read.name.hist_last_setup``,
+       ``register_read.name.hist_last_crossing``, ``register_read.name.hist_last_period``
+   * - A setting written before lock swaps at slot 0, a run started from the
+       configuration state with no bin moved, HIST_SETUP refused in the run state
+       without a swap and with bit 7 ignored, the score at shifts 14, 12, 16 and 23,
+       and a write of the setting in force without a swap
+     - ``top-hist_settings``
+     - ``hist_counted.word.bin[0..31]``, ``hist_counted.word.excluded``,
+       ``hist_setting.source.score``, ``hist_setting.shift.middle``,
+       ``hist_setting.shift.high``, ``hist_read.outcome.clean``,
+       ``hist_update.outcome.clean``, ``refused_write.reason.hist_setup_in_run``,
+       ``register_write.name.hist_setup``, ``register_read.name.hist_setup``,
+       ``register_read.name.hist_ctrl``, ``register_read.name.hist_bin``,
+       ``register_read.name.hist_excluded``
+   * - The reconstruction error selected with the decoder disabled (every frame in
+       EXCLUDED), then with the decoder enabled at shifts 15, 13 and 23, and the score
+       at shift 0 beside the decoder
+     - ``top-hist_sources``
+     - ``hist_setting.source.error``, ``hist_exclusion.cause.decoder_disabled``
+   * - Hard reset in mid-traffic with counts in both banks, a read in the first cycle
+       that the block takes inputs (HIST_SEQ 0, every word and latched value 0), and a
+       swap requested before lock, taken at slot 0, which shows the active bank of the
+       reset cleared with the reset setting and the numbers of slot 0
+     - ``top-hist_reset``
+     - ``counter_read.index.counter[22..24]``
+   * - Single and double errors in bank words found by an update and by a host read,
+       an upset of the update's codeword between the read and the write, a parity hit
+       in each bin register, a marked bin and a marked EXCLUDED, and a count at
+       16,777,215
+     - no top-level test yet, the model's side in ``unit-model``
+     - ``hist_read.outcome.corrected``, ``hist_read.outcome.uncorrectable``,
+       ``hist_read.outcome.marked``, ``hist_update.outcome.corrected``,
+       ``hist_update.outcome.uncorrectable``, ``hist_update.outcome.marked``,
+       ``hist_exclusion.cause.parity_hit``, ``hist_exclusion.cause.marked_bin``,
+       ``hist_exclusion.cause.counted_nowhere``, ``hist_counted.saturated.set``
 
 Resets and upsets
 -----------------

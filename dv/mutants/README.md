@@ -22,7 +22,8 @@ design unchanged. M09 was drawn before this rule and stays in the table with its
 waiver. A line that is already a row, or that left the table, is not drawn again.
 
 A draw takes candidate lines from whole files. `DRAW_CONTROL` and `DRAW_DATAPATH` name
-the files of each kind, and `DRAW_SINCE` set to a git revision keeps only the lines that
+the files of each kind (an entry `FILE:FIRST-LAST` keeps only those lines of a file, so that
+one unit's control and datapath lines can be drawn apart), and `DRAW_SINCE` set to a git revision keeps only the lines that
 `git diff -U0` against that revision marks as added, so that a draw can cover the lines
 of one change. A file that the revision does not hold counts as added whole.
 
@@ -40,6 +41,7 @@ of one change. A file that the revision does not hold counts as added whole.
 | M57, M58 | 8 | two datapath rows in place of M20 and M27 (`draw 2 8 datapath`) |
 | M59 to M66 | 9 | lines added by the dead-channel mask (`draw 8 9` with `DRAW_SINCE=2a12dc9`). `DRAW_CONTROL` names `bz_capture.sv`, whose side-band, parity stage ties, quarter and suspect logic are control logic, and the register file. `DRAW_DATAPATH` names `bz_capture_lane.sv` and `bz_capture_mask.sv`. The package and `bz_conv.sv`, which the change also touched, hold no candidate line. No row fell in the register file |
 | M67 to M74 | 10 | lines added by the latent widths (`draw 8 10` with `DRAW_SINCE=eea14e0`). `DRAW_CONTROL` names the register file and `bz_trig_framer.sv`, whose format copy, width select and training step are control logic, and `DRAW_DATAPATH` names `bz_dense_latent.sv` and `bz_prbs7.sv`. No row fell in the register file |
+| M75 to M82 | 11 | lines added by the score histogram (`draw 8 11` with `DRAW_SINCE=98ae190`). `DRAW_CONTROL` names the register file, the SEU manager and the control ranges of `bz_score_hist.sv` (the swap, pointer, sequence and latch registers, the request's verdict, the write and mark decisions, the marks and the events), and `DRAW_DATAPATH` the encoder, scorer and decoder files and the datapath ranges of `bz_score_hist.sv` (the binning, the bin registers, the source select, the increment, the bank writes and the host read). M79 fell on a line of the decoder's error stage that the change touched without changing its logic |
 
 ## Rows that leave the table
 
