@@ -327,3 +327,66 @@ flight, upsets of the new copies and the latency were worked through and held.
        the link.
      - ``top-half_setup`` (hard reset, half-link SHAPE and link reset, every frame
        from the first training frame on decoded on the half-link receiver)
+
+Findings of the score-histogram review
+--------------------------------------
+
+The histogram plan was reviewed with the requirements, the whole plan and the released
+specification. A score reaching its bin, a swap with an update in flight, swaps in
+consecutive slots, a snapshot and a host swap together, reads straddling a swap,
+suspect frames, the decoder disabled, saturation, upsets and the budgets (1,980 bits,
+about one second to saturation, 1.2 ms per read at 1 Mbit/s) were worked through and
+held. A fifth finding, H5, concerns the watchdog's recoveries and is taken up with
+that feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - The host changes HIST_SHIFT from 10 to 14 in the configuration state and
+       returns to run without a swap. The next frozen bank mixes two bin widths and no
+       register shows it. A host swap also splits a detector-wide snapshot period with
+       nothing recording which crossings each bank spans.
+     - medium
+     - An accepted HIST_SETUP write that changes the setting swaps the banks,
+       HIST_SNAPSHOT selects whether snapshot commands swap, and each swap latches the
+       frozen bank's setting, crossing and period numbers.
+     - ``top-hist_settings`` and ``top-hist_swaps`` (setting changes that swap,
+       snapshots with HIST_SNAPSHOT clear, the latched values equal to the model after
+       every swap), ``unit-hist``
+   * - H2
+     - Bin 7 holds 1,000, the update registers 1,001 and an upset flips bit 20 before
+       the write. The write encodes 1,049,577 as a valid codeword, which reads with no
+       flag. A flipped address bit writes the count into another bin.
+     - medium
+     - The count stays a codeword in every update register, with decode, increment
+       and encode in the one cycle before the write, and the word address is in the
+       update's triplicated control.
+     - ``top-hist_update_upset`` (one bit of each update register between read and
+       write), ``unit-hist``
+   * - H3
+     - Two upsets land in bin 31's active word at shift 0. Every later update finds it
+       uncorrectable and leaves it, so most frames are counted nowhere and
+       HIST_UNCORRECTABLE rises by 16 million a second.
+     - medium
+     - A triplicated mark per word, set and counted once by the first update that
+       finds the word uncorrectable, sends later frames to EXCLUDED. The frame of that
+       first update is the only one lost.
+     - ``top-hist_word_upset`` (two upsets in an active word and in a frozen word),
+       ``top-campaign`` (frame sum with one frame per counted word), ``unit-hist``
+   * - H4
+     - A dense weight fails parity in every slot until scrubbed, and a bin register
+       fails in one of those cycles. One hit is lost, and PARITY_HITS no longer means a
+       frame was flagged. An unreset bin register with bad parity counts a hit with no
+       frame.
+     - low
+     - The histogram counts its own HIST_PARITY_HITS with its own sticky flag, only on
+       registers that hold a present frame's bin.
+     - ``top-hist_parity_upset`` (a parity upset in each bin register, PARITY_HITS and
+       the trigger frame unchanged), ``unit-hist``
