@@ -70,6 +70,7 @@ set units {
   latency_buffer  u_buffer.*
   readout         u_readout.*
   slow_control    {u_i2c.* u_regfile.* u_seu.*}
+  histogram       u_hist.*
 }
 if {$top ne "bz_top"} {
   set units [list $top *]
