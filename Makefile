@@ -13,6 +13,10 @@ UNIT_CFLAGS ?= -O0
 # mutant recompiles only the groups its change touches and takes the rest from the cache
 UNIT_GROUPS ?= $(JOBS)
 MUTANT_GROUPS ?= 8
+# Unit testbenches inline their reference models into loops, which Verilator would unroll
+# into up to ten times the C++ (192 MB for the convolution bench). Loops past this many
+# statements stay loops, which changes no result and leaves nearly every design loop unrolled.
+UNIT_VFLAGS ?= --unroll-stmts 10000
 # the top's initialization code (__Slow files) holds the long upset target tables, which
 # take longer at -O1 than the rest of the model, and runs once, so it is built without
 # optimization
@@ -52,7 +56,8 @@ elab:
 # unit tests: dv/unit/<name>/files.f with top module tb_<name>
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR_SIM) -j $(JOBS) --output-groups $(UNIT_GROUPS) -CFLAGS $(UNIT_CFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+	$(VERILATOR_SIM) $(UNIT_VFLAGS) -j $(JOBS) --output-groups $(UNIT_GROUPS) -CFLAGS $(UNIT_CFLAGS) \
+		-f dv/unit/$*/files.f --top-module tb_$* \
 		-Mdir $(BUILD)/unit/$* -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 	cd $(BUILD)/unit/$* && ./Vtb $(SIM_ARGS) > run.log 2>&1; \
@@ -273,7 +278,8 @@ MUTANT_REST := $(shell awk -F'\t' 'NR > 1 { if ($$7 in first) print "mutant-" $$
 
 # ready targets start in list order: the top-level build, then the proofs, unit tests and
 # first mutant of each unit, which fill the cores while it builds and unlock the other
-# mutants, then the top-level tests longest first and the remaining mutants
+# mutants, then the top-level tests longest first and the remaining mutants; a proof runs
+# one solver process, so it holds one core
 comma := ,
 empty :=
 space := $(empty) $(empty)
@@ -283,7 +289,7 @@ CI_TOP_JOBS ?= 6
 # the top-level build keeps its cores busy only while compiling, so it holds fewer slots
 # than its compiler jobs and the unit tests and mutants fill the rest during verilation
 CI_TOP_SLOTS ?= 4
-CI_TARGETS := $(if $(TOP_TESTS),top-build@$(CI_TOP_SLOTS)) $(FORMAL_PROOFS:%=formal-%) $(UNIT_TESTS:%=unit-%@1) \
+CI_TARGETS := $(if $(TOP_TESTS),top-build@$(CI_TOP_SLOTS)) $(FORMAL_PROOFS:%=formal-%@1) $(UNIT_TESTS:%=unit-%@1) \
 	$(MUTANT_FIRST) $(TOP_TESTS:%=top-%:top-build@1) accuracy:top-build@1 $(MUTANT_REST) lint@1 elab@1 \
 	coverage-report:$(call after,$(COVERAGE_RUNS))@1 mutants-count:$(call after,$(MUTANT_IDS:%=mutant-%))@1
 
