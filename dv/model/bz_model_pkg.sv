@@ -18,7 +18,7 @@ package bz_model_pkg;
   typedef logic [7:0] bz_byte_queue_t[$];
 
   // register map version the model expects
-  localparam bit [7:0] ModelVersion = 8'h05;
+  localparam bit [7:0] ModelVersion = 8'h06;
 
   typedef enum int {
     FcGood,
@@ -453,6 +453,7 @@ package bz_model_pkg;
       cfg.dec_conv_shift = DecConvShiftReset;
       cfg.shape = ShapeReset;
       cfg.dead_mask = '0;
+      cfg.hist_setup = HistSetupReset;
       return cfg;
     endfunction
 
@@ -1245,6 +1246,7 @@ package bz_model_pkg;
     bit [6:0] prbs_before;
     bit [6:0] prbs_after;
     int training_number;
+    bit decoder_on;
   endclass
 
   // counter sticky flag of each event counter, -1 for none
@@ -1259,6 +1261,9 @@ package bz_model_pkg;
       CntDecGoldenCorrected: return StickyDecGoldenCorrected;
       CntDecGoldenUncorrectable: return StickyDecGoldenUncorrectable;
       CntDecParityHits: return StickyDecParity;
+      CntHistCorrected: return StickyHistCorrected;
+      CntHistUncorrectable: return StickyHistUncorrectable;
+      CntHistParityHits: return StickyHistParity;
       default: return index;
     endcase
   endfunction
@@ -1488,6 +1493,698 @@ package bz_model_pkg;
     endfunction
   endclass
 
+  // score histogram
+
+  localparam longint HistCountMax = (longint'(1) << HistCountWidth) - 1;
+
+  // why a frame went to EXCLUDED or nowhere, and what an update found
+  typedef enum int {
+    HistExcludedSuspect     = 0,
+    HistExcludedDecoderOff  = 1,
+    HistExcludedParity      = 2,
+    HistExcludedMarkedBin   = 3,
+    HistCountedNowhere      = 4
+  } hist_exclusion_e;
+  localparam int HistExclusions = 5;
+
+  typedef enum int {
+    HistUpdateClean         = 0,
+    HistUpdateCorrected     = 1,
+    HistUpdateUncorrectable = 2,
+    HistUpdateMarked        = 3
+  } hist_update_e;
+  localparam int HistUpdateOutcomes = 4;
+
+  // causes of one swap
+  typedef struct packed {
+    bit snapshot;
+    bit host;
+    bit setting;
+  } hist_causes_t;
+
+  // swaps since reset by cause, a swap of more than one cause counted also as merged
+  typedef enum int {
+    HistSwapSnapshot = 0,
+    HistSwapHost     = 1,
+    HistSwapSetting  = 2,
+    HistSwapMerged   = 3
+  } hist_swap_e;
+  localparam int HistSwapKinds = 4;
+
+  typedef enum int {
+    HistHostSwap  = 0,
+    HistHostSetup = 1
+  } hist_host_e;
+
+  // bin of a value under a setting
+  function automatic int hist_bin(longint value, bz_hist_setup_t setup);
+    longint shifted = value >>> int'(setup.shift);
+    return (shifted > HistBins - 1) ? HistBins - 1 : int'(shifted);
+  endfunction
+
+  // HIST_SETUP byte of a setting
+  function automatic bit [7:0] hist_setup_byte(bit source, int shift, bit snapshot);
+    bz_hist_setup_t setup;
+    setup.source = source;
+    setup.shift = HistShiftWidth'(shift);
+    setup.snapshot = snapshot;
+    return 8'(setup);
+  endfunction
+
+  // One period of a bank, from the swap that made it active to the one that froze it.
+  // Counts are the data the updates wrote, flips the bits in which the stored codeword
+  // differs from the codeword of that count.
+  class bz_hist_period;
+    int number;
+    bz_hist_setup_t setting;
+    longint counts[HistWords];
+    bit [HistCodeWidth-1:0] flips[HistWords];
+    bit marks[HistWords];
+    // a frame of unknown destination or a word the model cannot decode
+    bit unknown[HistWords];
+    bit closed;
+    bz_hist_setup_t last_setup;
+    bit [CrossingWidth-1:0] last_crossing;
+    bit [PeriodWidth-1:0] last_period;
+    hist_causes_t closed_by;
+    longint closed_slot;
+    // swaps since reset by kind, up to the one that froze this period
+    int swaps_by_kind[HistSwapKinds];
+    int exclusions[HistExclusions];
+    int updates[HistUpdateOutcomes];
+    int snapshots_ignored;
+    int frames;
+
+    function new(int index, bz_hist_setup_t setup);
+      number = index;
+      setting = setup;
+      foreach (counts[w]) begin
+        counts[w] = 0;
+        flips[w] = '0;
+        marks[w] = 1'b0;
+        unknown[w] = 1'b0;
+      end
+      closed = 1'b0;
+      last_setup = '0;
+      last_crossing = '0;
+      last_period = '0;
+      closed_by = '0;
+      closed_slot = -1;
+      foreach (swaps_by_kind[i]) swaps_by_kind[i] = 0;
+      foreach (exclusions[i]) exclusions[i] = 0;
+      foreach (updates[i]) updates[i] = 0;
+      snapshots_ignored = 0;
+      frames = 0;
+    endfunction
+
+    function bz_hist_period copy();
+      bz_hist_period other = new(number, setting);
+      other.counts = counts;
+      other.flips = flips;
+      other.marks = marks;
+      other.unknown = unknown;
+      other.closed = closed;
+      other.last_setup = last_setup;
+      other.last_crossing = last_crossing;
+      other.last_period = last_period;
+      other.closed_by = closed_by;
+      other.closed_slot = closed_slot;
+      other.swaps_by_kind = swaps_by_kind;
+      other.exclusions = exclusions;
+      other.updates = updates;
+      other.snapshots_ignored = snapshots_ignored;
+      other.frames = frames;
+      return other;
+    endfunction
+
+    function bit same(bz_hist_period other);
+      return setting == other.setting && counts == other.counts && flips == other.flips &&
+          marks == other.marks && unknown == other.unknown && closed == other.closed &&
+          last_setup == other.last_setup && last_crossing == other.last_crossing &&
+          last_period == other.last_period;
+    endfunction
+
+    // the 32-bit register a host reads; exact unless the word is unknown
+    function bit [31:0] word_value(int word);
+      int errors = $countones(flips[word]);
+      if (marks[word] || errors == 2)
+        return {1'b1, 7'd0, HistCountWidth'(counts[word]) ^ flips[word][HistCountWidth-1:0]};
+      return {8'd0, HistCountWidth'(counts[word])};
+    endfunction
+
+    function bit word_known(int word);
+      return !unknown[word] && $countones(flips[word]) <= 2;
+    endfunction
+  endclass
+
+  // what the bench knows of a slot once its trigger frame has been judged
+  class bz_hist_frame;
+    longint slot;
+    bit present;
+    longint score;
+    longint err;
+    bit suspect;
+    // suspect is not known, so the frame may go to its bin or to EXCLUDED
+    bit uncertain;
+    bit decoder_on;
+    bit parity_hit;
+    bit [HistCodeWidth-1:0] update_flips;
+  endclass
+
+  // the slot boundary in phase 1 of a slot, with its snapshot command and numbers
+  class bz_hist_boundary;
+    longint slot;
+    bit snapshot;
+    bit [CrossingWidth-1:0] crossing;
+    bit [PeriodWidth-1:0] period;
+  endclass
+
+  // a test's deposit into a bank word, in a lock-relative cycle
+  class bz_hist_deposit;
+    longint cycle;
+    int bank;
+    int word;
+    // a whole codeword of count with flips, or flips added to the word as it stands
+    bit whole;
+    longint count;
+    bit [HistCodeWidth-1:0] flips;
+  endclass
+
+  // a host command, visible to the histogram from the boundary of slot first_slot on
+  class bz_hist_host;
+    hist_host_e kind;
+    bz_hist_setup_t value;
+    longint first_slot;
+  endclass
+
+  // everything that changes while the histogram counts
+  class bz_hist_state extends bz_model_events;
+    bz_hist_period periods[int];
+    int swaps;
+    bz_hist_setup_t setup;
+    bit host_swap;
+    longint swap_cycles[$];
+    longint next_boundary;
+    int next_deposit;
+    bz_hist_host hosts[$];
+    int swaps_by_kind[HistSwapKinds];
+
+    function new();
+      bz_hist_period initial_frozen;
+      swaps = 0;
+      setup = HistSetupReset;
+      host_swap = 1'b0;
+      next_boundary = 0;
+      next_deposit = 0;
+      foreach (swaps_by_kind[i]) swaps_by_kind[i] = 0;
+      clear_events();
+      periods[0] = new(0, HistSetupReset);
+      initial_frozen = new(-1, '0);
+      initial_frozen.closed = 1'b1;
+      periods[-1] = initial_frozen;
+    endfunction
+
+    function bz_hist_state copy();
+      bz_hist_state other = new();
+      other.periods.delete();
+      foreach (periods[n]) other.periods[n] = periods[n].copy();
+      other.swaps = swaps;
+      other.setup = setup;
+      other.host_swap = host_swap;
+      other.swap_cycles = swap_cycles;
+      other.next_boundary = next_boundary;
+      other.next_deposit = next_deposit;
+      other.swaps_by_kind = swaps_by_kind;
+      foreach (hosts[i]) other.hosts.push_back(hosts[i]);
+      other.counts = counts;
+      other.sticky = sticky;
+      return other;
+    endfunction
+
+    function bit same(bz_hist_state other);
+      if (swaps != other.swaps || setup != other.setup || host_swap != other.host_swap ||
+          swap_cycles != other.swap_cycles || counts != other.counts || sticky != other.sticky)
+        return 1'b0;
+      foreach (periods[n]) begin
+        if (!other.periods.exists(n) || !periods[n].same(other.periods[n])) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function bz_hist_period active();
+      return periods[swaps];
+    endfunction
+
+    function bz_hist_period frozen();
+      return periods[swaps-1];
+    endfunction
+
+    // the period held by a physical bank
+    function bz_hist_period in_bank(int bank);
+      return (swaps % 2 == bank) ? periods[swaps] : periods[swaps-1];
+    endfunction
+
+    // swaps made before a lock-relative cycle
+    function int swaps_before(longint cycle);
+      int count = 0;
+      foreach (swap_cycles[i]) if (swap_cycles[i] < cycle) count++;
+      return count;
+    endfunction
+  endclass
+
+  // Score histogram model. The chain reports every slot boundary when it steps the slot, and
+  // the bench every slot's frame once its trigger frame has been judged, with the suspect
+  // bit seen on the link. Boundary t is processed with the frame of slot t-8, whose request
+  // in cycle 30 falls in phase 1 of slot t, so the model runs nine slots behind the ports.
+  // A host command is known to be taken only within a window of cycles; until a read of the
+  // latched values resolves it, the model holds back and keeps every candidate boundary.
+  class bz_hist_model;
+    bz_hist_state state;
+    bz_hist_frame frames[longint];
+    bz_hist_boundary boundaries[longint];
+    bz_hist_deposit deposits[$];
+    int deposit_base;
+    // parity hits and update flips noted before the frame is seen
+    bit parity_noted[longint];
+    bit [HistCodeWidth-1:0] update_noted[longint];
+    // the unresolved host command and its candidate boundaries
+    bit pending;
+    bz_hist_host pending_host;
+    longint pending_first;
+    longint pending_last;
+    // no boundary from this lock-relative cycle on is committed while a write is under way
+    longint hold_cycle;
+    int errors;
+    string last_error;
+    bit quiet;
+    int resolved_candidates;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      state = new();
+      frames.delete();
+      boundaries.delete();
+      deposits.delete();
+      deposit_base = 0;
+      parity_noted.delete();
+      update_noted.delete();
+      pending = 1'b0;
+      hold_cycle = -1;
+      errors = 0;
+      last_error = "";
+      resolved_candidates = 0;
+    endfunction
+
+    function void error(string text);
+      errors++;
+      last_error = text;
+      if (!quiet) $display("ERROR hist model: %s", text);
+    endfunction
+
+    // inputs
+
+    function void boundary(longint slot, bit snapshot, bit [CrossingWidth-1:0] crossing,
+                           bit [PeriodWidth-1:0] period);
+      bz_hist_boundary item = new();
+      item.slot = slot;
+      item.snapshot = snapshot;
+      item.crossing = crossing;
+      item.period = period;
+      boundaries[slot] = item;
+      advance();
+    endfunction
+
+    function void frame(bz_hist_frame item);
+      if (parity_noted.exists(item.slot)) begin
+        item.parity_hit = 1'b1;
+        parity_noted.delete(item.slot);
+      end
+      if (update_noted.exists(item.slot)) begin
+        item.update_flips ^= update_noted[item.slot];
+        update_noted.delete(item.slot);
+      end
+      frames[item.slot] = item;
+      advance();
+    endfunction
+
+    // a bin register failed parity while it held the selected bin of the slot's frame
+    function void bin_parity_hit(longint slot);
+      parity_noted[slot] = 1'b1;
+    endfunction
+
+    // a bit of the codeword held between the read and the write of the slot's update
+    function void flip_update(longint slot, int bit_index);
+      bit [HistCodeWidth-1:0] mask = '0;
+      mask[bit_index] = 1'b1;
+      if (update_noted.exists(slot)) update_noted[slot] ^= mask;
+      else update_noted[slot] = mask;
+    endfunction
+
+    // a deposit into a bank word in a lock-relative cycle, in cycle order
+    function void deposit(longint cycle, int bank, int word, bit whole, longint count,
+                          bit [HistCodeWidth-1:0] flips);
+      bz_hist_deposit item = new();
+      if (deposits.size() > 0 && deposits[$].cycle > cycle)
+        error($sformatf("deposit at cycle %0d after one at %0d", cycle, deposits[$].cycle));
+      item.cycle = cycle;
+      item.bank = bank;
+      item.word = word;
+      item.whole = whole;
+      item.count = count;
+      item.flips = flips;
+      deposits.push_back(item);
+    endfunction
+
+    // A write that may reach HIST_SETUP or HIST_CTRL starts; nothing from this cycle on is
+    // committed until it ends.
+    function void hold(longint cycle);
+      if (pending) settle();
+      if (pending) error("a host command was written before the last one was resolved by a read");
+      hold_cycle = cycle;
+    endfunction
+
+    // The write ended. A command it carried was taken in some cycle of [first, last] and is
+    // seen from the first boundary after it; before lock it waits for slot 0.
+    function void host_command(hist_host_e kind, bz_hist_setup_t value, longint first,
+                               longint last);
+      bz_hist_host item = new();
+      item.kind = kind;
+      item.value = value;
+      hold_cycle = -1;
+      if (last < 0) begin
+        item.first_slot = 0;
+        state.hosts.push_back(item);
+        advance();
+        return;
+      end
+      pending_host = item;
+      pending_first = first_boundary_after(first < 0 ? 0 : first);
+      pending_last = first_boundary_after(last);
+      pending = 1'b1;
+      advance();
+    endfunction
+
+    function void release_hold();
+      hold_cycle = -1;
+      advance();
+    endfunction
+
+    // first slot whose phase 1 comes after the cycle
+    static function longint first_boundary_after(longint cycle);
+      longint slot = (cycle < 1) ? 0 : (cycle - 1) / 4 + 1;
+      while (slot_cycle(slot, 1) <= cycle) slot++;
+      return slot;
+    endfunction
+
+    // processing
+
+    function bit ready(bz_hist_state s, longint slot, bit replay);
+      if (!boundaries.exists(slot)) return 1'b0;
+      if (slot >= 8 && !frames.exists(slot - 8)) return 1'b0;
+      if (replay) return 1'b1;
+      if (pending && slot >= pending_first) return 1'b0;
+      if (hold_cycle >= 0 && slot_cycle(slot, 1) >= hold_cycle) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void advance_state(bz_hist_state s, bit replay);
+      while (ready(s, s.next_boundary, replay)) process(s, s.next_boundary);
+    endfunction
+
+    // the committed state as far as the inputs allow, older inputs dropped
+    function void advance();
+      longint oldest;
+      advance_state(state, 1'b0);
+      while (frames.first(oldest) && oldest < state.next_boundary - 16) frames.delete(oldest);
+      while (boundaries.first(oldest) && oldest < state.next_boundary - 16)
+        boundaries.delete(oldest);
+      while (deposit_base < state.next_deposit) begin
+        void'(deposits.pop_front());
+        deposit_base++;
+      end
+    endfunction
+
+    function void apply_deposits(bz_hist_state s, longint upto, int skip_bank = -1,
+                                 int skip_word = -1);
+      while (s.next_deposit - deposit_base < deposits.size()) begin
+        bz_hist_deposit item = deposits[s.next_deposit-deposit_base];
+        bz_hist_period target;
+        if (item.cycle > upto) break;
+        s.next_deposit++;
+        target = s.in_bank(item.bank);
+        if (item.bank == skip_bank && item.word == skip_word) continue;
+        if (item.whole) begin
+          target.counts[item.word] = item.count & HistCountMax;
+          target.flips[item.word] = item.flips;
+        end else begin
+          target.flips[item.word] ^= item.flips;
+        end
+      end
+    endfunction
+
+    // word a frame's request names in the active period, -1 for none
+    function int request(bz_hist_state s, bz_hist_frame f, bz_hist_period target);
+      bz_hist_setup_t setting = target.setting;
+      int bin;
+      bit excluded;
+      if (!f.present) return -1;
+      target.frames++;
+      bin = hist_bin(setting.source ? f.err : f.score, setting);
+      if (f.parity_hit) s.count(CntHistParityHits);
+      if (f.uncertain) begin
+        target.unknown[bin] = 1'b1;
+        target.unknown[HistExcluded] = 1'b1;
+        return -1;
+      end
+      excluded = 1'b1;
+      if (f.suspect) target.exclusions[HistExcludedSuspect]++;
+      else if (setting.source && !f.decoder_on) target.exclusions[HistExcludedDecoderOff]++;
+      else if (f.parity_hit) target.exclusions[HistExcludedParity]++;
+      else if (target.marks[bin]) begin
+        target.exclusions[HistExcludedMarkedBin]++;
+        target.updates[HistUpdateMarked]++;
+      end else excluded = 1'b0;
+      if (!excluded) return bin;
+      if (target.marks[HistExcluded]) begin
+        target.exclusions[HistCountedNowhere]++;
+        target.updates[HistUpdateMarked]++;
+        return -1;
+      end
+      return HistExcluded;
+    endfunction
+
+    // read in cycle 31, decode, increment and write at the end of cycle 32, or mark;
+    // returns whether the word was written
+    function bit update(bz_hist_state s, bz_hist_period target, int word, bz_hist_frame f);
+      bit [HistCodeWidth-1:0] read_flips = target.flips[word] ^ f.update_flips;
+      int errors = $countones(read_flips);
+      if (errors >= 3) begin
+        target.unknown[word] = 1'b1;
+        return 1'b0;
+      end
+      if (errors == 2) begin
+        target.marks[word] = 1'b1;
+        target.updates[HistUpdateUncorrectable]++;
+        s.count(CntHistUncorrectable);
+        return 1'b0;
+      end
+      if (errors == 1) begin
+        target.updates[HistUpdateCorrected]++;
+        s.count(CntHistCorrected);
+      end else begin
+        target.updates[HistUpdateClean]++;
+      end
+      if (target.counts[word] < HistCountMax) target.counts[word]++;
+      target.flips[word] = '0;
+      return 1'b1;
+    endfunction
+
+    function void swap(bz_hist_state s, bz_hist_boundary b, hist_causes_t causes);
+      bz_hist_period old = s.active();
+      old.closed = 1'b1;
+      old.last_setup = old.setting;
+      old.last_crossing = b.crossing;
+      old.last_period = b.period;
+      old.closed_by = causes;
+      old.closed_slot = b.slot;
+      if (causes.snapshot) s.swaps_by_kind[HistSwapSnapshot]++;
+      if (causes.host) s.swaps_by_kind[HistSwapHost]++;
+      if (causes.setting) s.swaps_by_kind[HistSwapSetting]++;
+      if ($countones(causes) > 1) s.swaps_by_kind[HistSwapMerged]++;
+      old.swaps_by_kind = s.swaps_by_kind;
+      s.swaps++;
+      s.periods[s.swaps] = new(s.swaps, s.setup);
+      s.host_swap = 1'b0;
+      s.swap_cycles.push_back(slot_cycle(b.slot, 1));
+      if (s.periods.exists(s.swaps - 12)) s.periods.delete(s.swaps - 12);
+    endfunction
+
+    // boundary t with the request of frame t-8 in the same cycle and its update after
+    function void process(bz_hist_state s, longint slot);
+      bz_hist_boundary b = boundaries[slot];
+      bz_hist_frame f = null;
+      bz_hist_period target;
+      hist_causes_t causes = '0;
+      int word = -1;
+      int bank;
+      bit wrote;
+
+      apply_deposits(s, slot_cycle(slot, 1));
+      target = s.active();
+      bank = s.swaps % 2;
+      if (slot >= 8) begin
+        f = frames[slot-8];
+        word = request(s, f, target);
+      end
+
+      // host commands seen from this boundary on
+      for (int i = 0; i < s.hosts.size(); i++) begin
+        if (s.hosts[i].first_slot > slot) continue;
+        if (s.hosts[i].kind == HistHostSwap) s.host_swap = 1'b1;
+        else s.setup = s.hosts[i].value;
+        s.hosts.delete(i);
+        i--;
+      end
+
+      // swap at the end of phase 1
+      if (b.snapshot && !target.setting.snapshot) target.snapshots_ignored++;
+      causes.snapshot = b.snapshot && target.setting.snapshot;
+      causes.host = s.host_swap;
+      causes.setting = s.setup != target.setting;
+      if (causes != '0) swap(s, b, causes);
+
+      // update of frame t-8 in the bank its request named
+      apply_deposits(s, slot_cycle(slot, 2));
+      wrote = 1'b0;
+      if (word >= 0) wrote = update(s, target, word, f);
+      apply_deposits(s, slot_cycle(slot, 3), wrote ? bank : -1, wrote ? word : -1);
+      s.next_boundary = slot + 1;
+    endfunction
+
+    // candidates of the pending command
+
+    function bz_hist_state replay(longint first_slot);
+      bz_hist_state s = state.copy();
+      bz_hist_host item = new();
+      item.kind = pending_host.kind;
+      item.value = pending_host.value;
+      item.first_slot = first_slot;
+      s.hosts.push_back(item);
+      advance_state(s, 1'b1);
+      return s;
+    endfunction
+
+    function void commit(longint first_slot);
+      pending_host.first_slot = first_slot;
+      state.hosts.push_back(pending_host);
+      pending = 1'b0;
+      advance();
+    endfunction
+
+    // Every candidate already past its last boundary and all alike: the command is resolved
+    // without a read (a write that changes nothing, or one that meets a snapshot swap at
+    // every candidate boundary).
+    function void settle();
+      bz_hist_state first_state;
+      if (!pending) return;
+      for (longint slot = pending_first; slot <= pending_last; slot++) begin
+        bz_hist_state s = replay(slot);
+        if (s.next_boundary <= pending_last + 1) return;
+        if (first_state == null) first_state = s;
+        else if (!s.same(first_state)) return;
+      end
+      resolved_candidates = int'(pending_last - pending_first + 1);
+      commit(pending_first);
+    endfunction
+
+    // The frozen period a read shows, from its HIST_SEQ, in a state.
+    static function bz_hist_period period_for(bz_hist_state s, bit [7:0] seq);
+      int number = s.swaps;
+      while (number >= 0 && 8'(number) != seq) number--;
+      if (number < 0 || !s.periods.exists(number - 1)) return null;
+      return s.periods[number-1];
+    endfunction
+
+    // Resolve the pending command from a read of HIST_SEQ and the latched values; the
+    // candidates that agree must leave one state. Returns 0 when that fails.
+    function bit resolve(bit [7:0] seq, bz_hist_setup_t last_setup,
+                         bit [CrossingWidth-1:0] last_crossing, bit [PeriodWidth-1:0] last_period);
+      bz_hist_state chosen;
+      longint chosen_slot;
+      int agreeing = 0;
+      bit alike = 1'b1;
+      if (!pending) return 1'b1;
+      for (longint slot = pending_first; slot <= pending_last; slot++) begin
+        bz_hist_state s = replay(slot);
+        bz_hist_period p = period_for(s, seq);
+        if (p == null || p.last_setup != last_setup || p.last_crossing != last_crossing ||
+            p.last_period != last_period)
+          continue;
+        agreeing++;
+        if (chosen == null) begin
+          chosen = s;
+          chosen_slot = slot;
+        end else if (!s.same(chosen)) alike = 1'b0;
+      end
+      if (agreeing == 0) begin
+        error($sformatf("HIST_SEQ %0d, setting %h, crossing %0d and period %0d match no boundary from slot %0d to %0d",
+                        seq, 8'(last_setup), last_crossing, last_period, pending_first,
+                        pending_last));
+        return 1'b0;
+      end
+      if (!alike) begin
+        error($sformatf("%0d boundaries from slot %0d to %0d match the latched values and differ",
+                        agreeing, pending_first, pending_last));
+        return 1'b0;
+      end
+      resolved_candidates = int'(pending_last - pending_first + 1);
+      commit(chosen_slot);
+      return 1'b1;
+    endfunction
+
+    // what the host reads
+
+    // every HIST_SEQ a read latched somewhere in [first, last] may show
+    function bit seq_possible(bit [7:0] seq, longint first, longint last);
+      int low = state.swaps_before(first);
+      int high = state.swaps_before(last + 1);
+      for (int n = low; n <= high; n++) if (8'(n) == seq) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function bz_hist_period frozen_for(bit [7:0] seq);
+      return period_for(state, seq);
+    endfunction
+
+    function bz_hist_period frozen();
+      return state.frozen();
+    endfunction
+
+    function bit [7:0] seq();
+      return 8'(state.swaps);
+    endfunction
+
+    // counters and flags
+    function int counter(int index);
+      return state.counts[index];
+    endfunction
+
+    function bit [NumSticky-1:0] flags();
+      return state.sticky;
+    endfunction
+
+    function void clear_counters();
+      foreach (state.counts[i]) state.counts[i] = 0;
+    endfunction
+
+    function void clear_sticky(bit [NumSticky-1:0] mask);
+      state.sticky &= ~mask;
+    endfunction
+  endclass
+
   // slot-stepped model of the whole chain from the lock on
   class bz_chain_model extends bz_model_events;
     localparam int HistorySlots = 1024;
@@ -1519,11 +2216,13 @@ package bz_model_pkg;
     longint format_first[$];
     longint format_last[$];
     int training_number;
+    bz_hist_model hist;
 
     function new(bz_model_params parameters);
       params = parameters;
       readout = new();
       prbs = new();
+      hist = new();
       reset();
     endfunction
 
@@ -1548,6 +2247,7 @@ package bz_model_pkg;
       open_last.delete();
       clear_events();
       readout.reset();
+      hist.reset();
       prbs.restart();
       format_base = TrigFormatReset;
       format_value.delete();
@@ -1811,6 +2511,8 @@ package bz_model_pkg;
       end
       out.crossing = crossing;
       out.period = period;
+      out.decoder_on = decoder_enabled(cfg);
+      hist.boundary(slot, out.command_valid && out.command == FcSnapshot, crossing, period);
 
       // bytes of this slot act at the next one
       pending_valid = in.fc_bytes.size() > 0;
@@ -1913,25 +2615,46 @@ package bz_model_pkg;
       return readout.throttle_known(slot_number) && history.exists(slot_number);
     endfunction
 
-    // counter value the model predicts, readout counters merged in
+    // counter value the model predicts, readout and histogram counters merged in
     function int counter(int index);
-      int value = counts[index] + readout.counts[index];
+      int value = counts[index] + readout.counts[index] + hist.counter(index);
       return value > 65535 ? 65535 : value;
     endfunction
 
     function bit [NumSticky-1:0] flags();
-      return sticky | readout.sticky;
+      return sticky | readout.sticky | hist.flags();
     endfunction
 
     // CTRL.CLEAR and sticky write-1-to-clear
     function void clear_counters();
       foreach (counts[i]) counts[i] = 0;
       foreach (readout.counts[i]) readout.counts[i] = 0;
+      hist.clear_counters();
     endfunction
 
     function void clear_sticky(bit [NumSticky-1:0] mask);
       sticky &= ~mask;
       readout.sticky &= ~mask;
+      hist.clear_sticky(mask);
+    endfunction
+
+    // The slot's trigger frame has been judged. A data frame gives its suspect bit as seen
+    // on the link; a training frame or a frame that failed its CRC gives the model's, which
+    // leaves the frame's destination open when the state change time was.
+    function void hist_frame(longint slot_number, bit seen, bit suspect_seen);
+      bz_hist_frame item = new();
+      bz_slot_out out;
+      if (!history.exists(slot_number)) return;
+      finalize(slot_number);
+      out = history[slot_number];
+      item.slot = slot_number;
+      item.present = out.present;
+      item.score = out.enc.score;
+      item.err = out.enc.err;
+      item.decoder_on = out.decoder_on;
+      item.suspect = seen ? suspect_seen : out.suspect;
+      item.uncertain = !seen && out.suspect_open;
+      hist.frame(item);
     endfunction
   endclass
 
@@ -1944,7 +2667,8 @@ package bz_model_pkg;
     bit run_request;
     bit [7:0] pointer;
     bit [7:0] staged_low[bit [7:0]];
-    bit [15:0] read_snapshot;
+    // the low byte of a wide register and the higher bytes after it
+    bit [31:0] read_snapshot;
     bit [ParamSpaceWidth-1:0] param_addr;
     bit [15:0] readback;
     bit [15:0] param_snapshot;
@@ -1955,9 +2679,12 @@ package bz_model_pkg;
     bit dec_swept;
     bit [15:0] bad_addr;
     bit [15:0] dec_bad_addr;
+    // histogram whose registers software reads, the chain's one in the bench
+    bz_hist_model hist;
 
     function new(bz_model_params store);
       golden = store;
+      hist = new();
       reset();
     endfunction
 
@@ -1978,6 +2705,7 @@ package bz_model_pkg;
       dec_swept = 1'b0;
       bad_addr = '0;
       dec_bad_addr = '0;
+      hist.reset();
     endfunction
 
     // a refused load or setting
@@ -2000,11 +2728,34 @@ package bz_model_pkg;
     function int counter_value(int index);
       int value = counts[index];
       if (chain != null) value += chain.counter(index);
+      else value += hist.counter(index);
       return value > 65535 ? 65535 : value;
     endfunction
 
     function bit [NumSticky-1:0] flag_value();
-      return (chain != null) ? (sticky | chain.flags()) : sticky;
+      return (chain != null) ? (sticky | chain.flags()) : (sticky | hist.flags());
+    endfunction
+
+    // counter at a register address, -1 for none: counters 0 to 21 from RegCounterBase and
+    // the histogram's from RegHistCounterBase
+    static function int counter_index(bit [7:0] address);
+      if (address >= RegCounterBase && address < RegCounterBase + 2 * FirstHistCounter)
+        return int'(address - RegCounterBase) / 2;
+      if (address >= RegHistCounterBase &&
+          address < RegHistCounterBase + 2 * (NumCounters - FirstHistCounter))
+        return FirstHistCounter + int'(address - RegHistCounterBase) / 2;
+      return -1;
+    endfunction
+
+    // address of a counter's low byte
+    static function bit [7:0] counter_address(int index);
+      if (index < FirstHistCounter) return RegCounterBase + 8'(2 * index);
+      return RegHistCounterBase + 8'(2 * (index - FirstHistCounter));
+    endfunction
+
+    // the four-byte histogram words, HIST_BIN0 to HIST_EXCLUDED
+    static function bit hist_word_address(bit [7:0] address);
+      return address >= RegHistBin && address <= RegHistLast;
     endfunction
 
     // software addresses that hold a word in either store
@@ -2067,6 +2818,7 @@ package bz_model_pkg;
           if (data[1]) begin
             foreach (counts[i]) counts[i] = 0;
             if (chain != null) chain.clear_counters();
+            else hist.clear_counters();
           end
           run_request = data[0];
           if (!data[0]) cfg.run = 1'b0;
@@ -2076,10 +2828,11 @@ package bz_model_pkg;
           case (address)
             RegSticky0: mask = NumSticky'(data);
             RegSticky1: mask = NumSticky'({data, 8'd0});
-            default: mask = {data[1:0], 16'd0};
+            default: mask = {data[NumSticky-17:0], 16'd0};
           endcase
           sticky &= ~mask;
           if (chain != null) chain.clear_sticky(mask);
+          else hist.clear_sticky(mask);
         end
         RegLatency: begin
           if (data < LatencyMin || data > LatencyMax) refuse(1'b1);
@@ -2101,6 +2854,10 @@ package bz_model_pkg;
               default: cfg.align_len = data;
             endcase
           end
+        end
+        RegHistSetup: begin
+          if (cfg.run) refuse(1'b0);
+          else cfg.hist_setup = data[HistSetupWidth-1:0];
         end
         RegPrbsLen, RegPeriodLen, RegParamAddr, RegParamData, RegShape:
         staged_low[address] = data;
@@ -2138,7 +2895,7 @@ package bz_model_pkg;
 
     // expected byte read at an address
     function bit [7:0] read_byte(bit [7:0] address);
-      bit [15:0] value;
+      bit [31:0] value;
       if (address == RegParamData) begin
         param_snapshot = readback;
         param_addr++;
@@ -2146,26 +2903,30 @@ package bz_model_pkg;
         return param_snapshot[7:0];
       end
       if (address == RegParamData + 1) return param_snapshot[15:8];
+      if (hist_word_address(address) && address[1:0] != 2'd0)
+        return read_snapshot[8*address[1:0]+:8];
       if (address[0] == 1'b1 && wide(address - 1)) return read_snapshot[15:8];
       value = register_value(address);
-      if (wide(address)) read_snapshot = value;
+      if (wide(address) || hist_word_address(address)) read_snapshot = value;
       return value[7:0];
     endfunction
 
-    // two-byte registers
+    // two-byte registers, at their low byte
     function bit wide(bit [7:0] address);
-      if (address >= RegCounterBase && address < RegCounterBase + 2 * NumCounters)
-        return address[0] == 1'b0;
+      if (counter_index(address) >= 0) return address[0] == 1'b0;
       return address inside {RegPrbsLen, RegPeriodLen, RegParamAddr, RegBadAddr,
-                             RegSnapCrossing, RegSnapPeriod, RegDecBadAddr, RegShape};
+                             RegSnapCrossing, RegSnapPeriod, RegDecBadAddr, RegShape,
+                             RegHistLastCrossing, RegHistLastPeriod};
     endfunction
 
     // Whole register value. STATUS bits that depend on timing (locked, pending, throttle,
     // training, busy) are left to the bench, and DEC_SWEPT is as last noted.
-    function bit [15:0] register_value(bit [7:0] address);
+    function bit [31:0] register_value(bit [7:0] address);
       bit [NumSticky-1:0] flags;
-      if (address >= RegCounterBase && address < RegCounterBase + 2 * NumCounters)
-        return 16'(counter_value((address - RegCounterBase) / 2));
+      bz_hist_period frozen;
+      if (counter_index(address) >= 0) return 32'(counter_value(counter_index(address)));
+      frozen = hist.frozen();
+      if (hist_word_address(address)) return frozen.word_value(int'(address - RegHistBin) / 4);
       flags = flag_value();
       case (address)
         RegId: return IdValue;
@@ -2174,7 +2935,7 @@ package bz_model_pkg;
         RegStatus: return {8'd0, dec_swept, decoder_enabled(cfg), 4'd0, cfg.run, 1'b0};
         RegSticky0: return 16'(flags[7:0]);
         RegSticky1: return 16'(flags[15:8]);
-        RegSticky2: return 16'(flags[17:16]);
+        RegSticky2: return 16'(flags[NumSticky-1:16]);
         RegAnomalyMode: return 16'(cfg.anomaly_mode);
         RegLatency: return cfg.latency;
         RegActShift: return cfg.act_shift;
@@ -2193,6 +2954,11 @@ package bz_model_pkg;
         RegSnapPeriod: return (chain != null) ? chain.snap_period : snap_period;
         RegDecBadAddr: return dec_bad_addr;
         RegShape: return 16'(cfg.shape);
+        RegHistSetup: return 16'(cfg.hist_setup);
+        RegHistLastSetup: return 16'(frozen.last_setup);
+        RegHistLastCrossing: return 16'(frozen.last_crossing);
+        RegHistLastPeriod: return 16'(frozen.last_period);
+        RegHistSeq: return 16'(hist.seq());
         default: begin
           if (address >= RegDeadMask && address <= RegDeadMaskLast)
             return 16'(cfg.dead_mask[GridSize*(address-RegDeadMask)+:GridSize]);

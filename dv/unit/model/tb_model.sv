@@ -244,7 +244,7 @@ module tb_model;
     bit [7:0] expected_reset[bit [7:0]];
     expected_reset = '{
         8'h00: 8'hB2,
-        8'h01: 8'h05,
+        8'h01: 8'h06,
         8'h02: 8'h00,
         8'h03: 8'h00,
         8'h08: 8'd64,
@@ -1047,6 +1047,317 @@ module tb_model;
     check(saturated, "a latent reaches the 3-bit range");
   endtask
 
+  // histogram
+
+  // one slot as the bench gives it: the boundary, then the slot's judged frame
+  function automatic void hist_slot(bz_hist_model hist, longint slot, bit snapshot = 0,
+                                    longint score = 0, bit suspect = 0, bit present = 1,
+                                    longint err = 0, bit decoder_on = 0);
+    bz_hist_frame item = new();
+    hist.boundary(slot, snapshot, 12'(slot), 16'(slot / 1000));
+    item.slot = slot;
+    item.present = present;
+    item.score = score;
+    item.err = err;
+    item.suspect = suspect;
+    item.decoder_on = decoder_on;
+    hist.frame(item);
+  endfunction
+
+  // the count and the read value of a word of the frozen bank
+  function automatic void hist_expect(bz_hist_model hist, int word, bit [31:0] value,
+                                      string what);
+    bz_hist_period frozen = hist.frozen();
+    check(frozen.word_value(word) == value, $sformatf(
+          "%s: word %0d reads %h, expected %h", what, word, frozen.word_value(word), value));
+  endfunction
+
+  task automatic check_hist_bins();
+    bz_hist_setup_t setup = HistSetupReset;
+    check(hist_bin(30, setup) == 30 && hist_bin(31, setup) == 31 && hist_bin(5000, setup) == 31,
+          "bins at shift 0");
+    setup.shift = 5'd4;
+    check(hist_bin(15, setup) == 0 && hist_bin(16, setup) == 1 && hist_bin(31 * 16 - 1, setup) == 30 &&
+          hist_bin(31 * 16, setup) == 31, "bins at shift 4");
+    setup.shift = 5'd24;
+    check(hist_bin(16_193_520, setup) == 0, "shift at the score width");
+    setup.shift = 5'd31;
+    check(hist_bin((longint'(1) << 24) - 1, setup) == 0, "shift 31");
+    check(hist_setup_byte(1'b1, 23, 1'b0) == 8'h2F && hist_setup_byte(1'b0, 0, 1'b1) == 8'h40,
+          "HIST_SETUP bytes");
+  endtask
+
+  // counting, exclusion, snapshot swaps and the latched values
+  task automatic check_hist_counting();
+    bz_hist_model hist = new();
+    bz_hist_period frozen;
+    for (int s = 0; s < 30; s++) begin
+      // slot 3 suspect, slot 4 without a frame, slot 5 error source with the decoder off
+      hist_slot(hist, s, s == 20, 40 + s, s == 3, s != 4);
+      @(posedge clk);
+    end
+    // boundary 20 swaps: frames of slots 0 to 12 in the frozen bank
+    check(hist.state.swaps == 1 && hist.seq() == 8'd1, "one snapshot swap");
+    frozen = hist.frozen();
+    check(frozen.last_setup == HistSetupReset && frozen.last_crossing == 12'd20 &&
+          frozen.last_period == 16'd0, "latched values of the snapshot swap");
+    hist_expect(hist, 31, 32'd11, "shift 0, slots 0 to 12");
+    hist_expect(hist, HistExcluded, 32'd1, "suspect slot 3");
+    check(frozen.exclusions[HistExcludedSuspect] == 1 && frozen.frames == 12, "frame tallies");
+    check(hist.state.active().counts[31] == 22 - 13, "frames of slots 13 to 21 in the active bank");
+    check(hist.state.next_boundary == 30, "every boundary processed");
+
+    // a boundary waits for the frame of eight slots before
+    for (int t = 30; t <= 38; t++) hist.boundary(t, 1'b0, 12'(t), 16'd0);
+    check(hist.state.next_boundary == 38, "boundary 38 waits for frame 30");
+    hist_slot(hist, 30, 1'b0, 5);
+    check(hist.state.next_boundary == 39, "boundary 38 after frame 30");
+  endtask
+
+  // sources, the decoder state and parity hits
+  task automatic check_hist_exclusion();
+    bz_hist_model hist = new();
+    bz_hist_state s;
+    hist.host_command(HistHostSetup, bz_hist_setup_t'(hist_setup_byte(1'b1, 2, 1'b1)), -1, -1);
+    for (int slot = 0; slot < 40; slot++) begin
+      if (slot == 12) hist.bin_parity_hit(slot);
+      hist_slot(hist, slot, slot == 30, 7, 1'b0, 1'b1, 4 * slot, slot >= 10);
+      @(posedge clk);
+    end
+    s = hist.state;
+    check(s.swaps == 2, "setting swap at slot 0 and snapshot swap at slot 30");
+    check(s.periods[0].last_setup == HistSetupReset && s.periods[0].last_crossing == 0,
+          "setting swap before lock latched at slot 0");
+    check(s.periods[1].setting == bz_hist_setup_t'(8'h45), "active setting from HIST_SETUP");
+    // slots 0 to 22: 0 to 9 with the decoder off, 12 by parity, the rest by err >> 2 = slot
+    check(s.periods[1].counts[HistExcluded] == 11, $sformatf(
+          "excluded %0d", s.periods[1].counts[HistExcluded]));
+    check(s.periods[1].counts[10] == 1 && s.periods[1].counts[11] == 1 && s.periods[1].counts[12] == 0 &&
+          s.periods[1].counts[22] == 1, "err bins");
+    check(s.counts[CntHistParityHits] == 1 && s.sticky[StickyHistParity], "HIST_PARITY_HITS");
+    check(s.periods[1].exclusions[HistExcludedDecoderOff] == 10 &&
+          s.periods[1].exclusions[HistExcludedParity] == 1, "exclusion causes");
+  endtask
+
+  // host commands within a window, resolved by the latched values
+  task automatic check_hist_host();
+    bz_hist_model hist = new();
+    bz_hist_period frozen;
+    longint slot;
+    for (slot = 0; slot < 20; slot++) hist_slot(hist, slot, 0, 100);
+    // a write under way from cycle 80 holds the model at boundary 20
+    hist.hold(80);
+    for (; slot < 40; slot++) hist_slot(hist, slot, 0, 100);
+    check(hist.state.next_boundary == 20, $sformatf("held at boundary %0d", hist.state.next_boundary));
+    // taken somewhere in cycles 80 to 100: boundaries 20 to 25
+    hist.host_command(HistHostSwap, '0, 80, 100);
+    check(hist.pending && hist.pending_first == 20 && hist.pending_last == 25, $sformatf(
+          "candidates %0d to %0d", hist.pending_first, hist.pending_last));
+    check(hist.state.next_boundary == 20, "committed up to the first candidate");
+    for (; slot < 60; slot++) hist_slot(hist, slot, 0, 100 + slot);
+    hist.quiet = 1'b1;
+    check(!hist.resolve(8'd1, HistSetupReset, 12'd26, 16'd0), "crossing of no candidate refused");
+    hist.quiet = 1'b0;
+    check(hist.errors == 1, "unresolved read reported");
+    check(hist.resolve(8'd1, HistSetupReset, 12'd23, 16'd0) && !hist.pending, "resolved at slot 23");
+    frozen = hist.frozen();
+    check(frozen.counts[31] == 16 && frozen.closed_by.host && frozen.last_crossing == 23,
+          "frames of slots 0 to 15 before the host swap");
+    check(hist.state.next_boundary == 60, "committed after the resolution");
+
+    // a write of the setting in force changes nothing and settles without a read
+    hist.hold(slot_cycle(slot, 0));
+    for (; slot < 70; slot++) hist_slot(hist, slot, 0, 5);
+    hist.host_command(HistHostSetup, HistSetupReset, slot_cycle(60, 0), slot_cycle(66, 0));
+    for (; slot < 90; slot++) hist_slot(hist, slot, 0, 5);
+    hist.settle();
+    check(!hist.pending && hist.state.swaps == 1, "no-op setting settled");
+
+    // a host swap whose every candidate boundary also swaps for a snapshot
+    hist.hold(slot_cycle(slot, 0));
+    for (; slot < 110; slot++) hist_slot(hist, slot, slot >= 95 && slot <= 105, 5);
+    hist.host_command(HistHostSwap, '0, slot_cycle(95, 2), slot_cycle(100, 2));
+    for (; slot < 130; slot++) hist_slot(hist, slot, 0, 5);
+    check(hist.pending_first == 96 && hist.pending_last == 101, "merged candidates");
+    hist.settle();
+    check(!hist.pending && hist.state.swaps == 1 + 11, $sformatf(
+          "host swap merged into the snapshot swaps, %0d swaps", hist.state.swaps));
+    check(hist.state.periods[2].closed_by == 3'b110 && hist.state.periods[1].closed_by == 3'b100,
+          "two causes at the first candidate boundary");
+
+    // a setting change swaps at its boundary with the setting it replaces latched
+    hist.hold(slot_cycle(slot, 0));
+    hist.host_command(HistHostSetup, bz_hist_setup_t'(8'h1C), slot_cycle(slot, 0) - 3,
+                      slot_cycle(slot, 0) - 3);
+    for (; slot < 150; slot++) hist_slot(hist, slot, 0, 5);
+    check(hist.pending_first == 130 && hist.pending_last == 130, "one candidate");
+    check(hist.resolve(8'(1 + 11 + 1), HistSetupReset, 12'd130, 16'd0), "setting swap resolved");
+    check(hist.state.active().setting == bz_hist_setup_t'(8'h1C) && hist.frozen().closed_by.setting,
+          "new setting active");
+
+    // HIST_SNAPSHOT clear: the snapshot command is ignored
+    hist.hold(slot_cycle(slot, 0));
+    hist.host_command(HistHostSetup, bz_hist_setup_t'(8'h1C), slot_cycle(slot, 0) - 3,
+                      slot_cycle(slot, 0) - 3);
+    for (; slot < 170; slot++) hist_slot(hist, slot, slot == 160, 5);
+    hist.settle();
+    check(hist.state.swaps == 13 && hist.state.active().snapshots_ignored == 1,
+          "snapshot ignored with HIST_SNAPSHOT clear");
+    check(hist.seq_possible(8'd13, slot_cycle(140, 0), slot_cycle(160, 0)) &&
+          !hist.seq_possible(8'd12, slot_cycle(140, 0), slot_cycle(160, 0)) &&
+          hist.seq_possible(8'd12, slot_cycle(130, 0), slot_cycle(131, 1)), "HIST_SEQ windows");
+  endtask
+
+  // SECDED of the bank words, marks, saturation and the timing of deposits
+  task automatic check_hist_errors();
+    bz_hist_model hist = new();
+    bz_hist_state s;
+    longint slot;
+    // bank 0 is active until boundary 40
+    hist.deposit(slot_cycle(8, 2), 0, 31, 1'b0, 0, 30'h0000_0004);
+    hist.deposit(slot_cycle(12, 0), 0, 5, 1'b0, 0, 30'h2000_0001);
+    hist.deposit(slot_cycle(13, 0), 0, HistExcluded, 1'b1, HistCountMax - 1, '0);
+    hist.deposit(slot_cycle(15, 3), 0, 31, 1'b1, 1000, '0);
+    hist.deposit(slot_cycle(16, 3), 0, 30, 1'b1, 1000, '0);
+    for (slot = 0; slot < 40; slot++) begin
+      if (slot == 20) hist.flip_update(slot, 29);
+      // slots 4 and 6 to bin 5, slot 5 to EXCLUDED, the others up to 31 to bin 31
+      hist_slot(hist, slot, slot == 39, (slot == 4 || slot == 6) ? 5 : 31, slot == 5);
+    end
+    s = hist.state;
+    // bin 31: slot 0 read the flipped word and corrected it; slot 7's update (boundary 15)
+    // writes at the end of the cycle of the deposit of 1000, which is lost
+    check(s.periods[0].counts[31] == 29, $sformatf("bin 31 counts %0d", s.periods[0].counts[31]));
+    check(s.counts[CntHistCorrected] == 2, "corrected by the update of slot 0 and the flip of slot 20");
+    check(s.periods[0].counts[30] == 1000, "deposit after the write of another word kept");
+    // bin 5: slot 4 finds two errors, marks, is lost; slot 6 goes to EXCLUDED
+    check(s.periods[0].marks[5] && s.counts[CntHistUncorrectable] == 1, "bin 5 marked once");
+    check(s.periods[0].counts[HistExcluded] == HistCountMax, "EXCLUDED saturates");
+    check(s.periods[0].updates[HistUpdateMarked] == 1 &&
+          s.periods[0].exclusions[HistExcludedMarkedBin] == 1, "marked outcome");
+    check(s.periods[0].word_value(5) == {1'b1, 7'd0, 24'h000001}, $sformatf(
+          "marked word reads %h", s.periods[0].word_value(5)));
+    check(s.sticky[StickyHistCorrected] && s.sticky[StickyHistUncorrectable], "flags 18 and 19");
+
+    // a double error in EXCLUDED marks it, and later excluded frames are counted nowhere
+    hist.deposit(slot_cycle(41, 0), 1, HistExcluded, 1'b0, 0, 30'h0000_0300);
+    hist.deposit(slot_cycle(41, 0), 0, 0, 1'b0, 0, 30'h0000_0001);
+    for (; slot < 70; slot++) hist_slot(hist, slot, slot == 69, 0, slot >= 40);
+    s = hist.state;
+    check(s.periods[1].marks[HistExcluded] && s.periods[1].exclusions[HistCountedNowhere] == 21,
+          "frames counted nowhere with EXCLUDED marked");
+    check(s.counts[CntHistUncorrectable] == 2, "EXCLUDED marked once");
+    // the swap at boundary 69 clears bank 0 with its mark; the flip noted before is gone
+    check(!s.periods[2].marks[5] && s.periods[2].flips[0] == '0, "a swap clears the new bank");
+    check(s.periods[1].word_value(31) == 32'd8 && hist.frozen().number == 1, "frozen bank 1");
+
+    // a deposit in the swap cycle into the bank being cleared is wiped
+    hist.deposit(slot_cycle(75, 1), 1, 3, 1'b1, 77, '0);
+    for (; slot < 90; slot++) hist_slot(hist, slot, slot == 75, 3);
+    check(hist.state.periods[3].counts[3] == 12, $sformatf(
+          "deposit of the swap cycle cleared, %0d counted", hist.state.periods[3].counts[3]));
+  endtask
+
+  // the registers of the histogram as the register model shows them
+  task automatic check_hist_registers();
+    bz_model_params store = new();
+    bz_reg_model regs = new(store);
+    bit [7:0] data[$];
+    bit [7:0] none[$];
+    bz_hist_period frozen;
+    regs.i2c_write(8'h5C, none);
+    regs.i2c_read(24, data);
+    foreach (data[i]) check(data[i] == ((i == 6) ? 8'h40 : 8'h00), $sformatf(
+          "register %h reads %h after reset", 8'h5C + i, data[i]));
+    regs.i2c_write(8'h6F, none);
+    regs.i2c_read(1 + 4 * HistWords, data);
+    check(data.size() == 133 && data.sum() with (int'(item)) == 0, "HIST_SEQ and the bank after reset");
+    check(bz_reg_model::counter_index(8'h5C) == 22 && bz_reg_model::counter_index(8'h61) == 24 &&
+          bz_reg_model::counter_index(8'h4C) == -1 && bz_reg_model::counter_index(8'h62) == -1 &&
+          bz_reg_model::counter_address(23) == 8'h5E, "counter addresses");
+
+    // HIST_SETUP is a setting: bit 7 dropped in the configuration state, refused in the run
+    regs.i2c_write(RegHistSetup, '{8'hAB});
+    check(regs.cfg.hist_setup == bz_hist_setup_t'(7'h2B), "HIST_SETUP taken without bit 7");
+    regs.i2c_write(RegCtrl, '{8'h01});
+    regs.enter_run();
+    regs.i2c_write(RegHistSetup, '{8'h40});
+    check(regs.cfg.hist_setup == bz_hist_setup_t'(7'h2B) && regs.counts[CntRefusedWrites] == 1 &&
+          regs.sticky[StickyRefused], "HIST_SETUP refused in the run state");
+    regs.i2c_write(RegHistCtrl, '{8'h01});
+    check(regs.counts[CntRefusedWrites] == 1, "HIST_CTRL taken in the run state");
+
+    // counters 22 to 24 and flags 18 to 20
+    regs.hist.state.count(CntHistCorrected, 3);
+    regs.hist.state.count(CntHistParityHits);
+    regs.i2c_write(8'h5C, none);
+    regs.i2c_read(6, data);
+    check(data[0] == 3 && data[1] == 0 && data[2] == 0 && data[4] == 1, "HIST counters");
+    regs.i2c_write(RegSticky2, none);
+    regs.i2c_read(1, data);
+    check(data[0] == 8'h14, $sformatf("STICKY2 %h", data[0]));
+    regs.i2c_write(RegSticky2, '{8'h04});
+    regs.i2c_write(RegSticky2, none);
+    regs.i2c_read(1, data);
+    check(data[0] == 8'h10, "HIST_CORRECTED cleared by writing 1");
+    regs.i2c_write(RegCtrl, '{8'h03});
+    check(regs.counter_value(CntHistCorrected) == 0, "CTRL.CLEAR clears the HIST counters");
+
+    // a word and the latched values of the frozen bank, a word latched on its first byte
+    frozen = regs.hist.frozen();
+    frozen.counts[7] = 24'hABCDEF;
+    frozen.last_crossing = 12'hF12;
+    frozen.last_period = 16'h3456;
+    regs.i2c_write(RegHistBin + 8'd28, none);
+    regs.i2c_read(4, data);
+    check(data[0] == 8'hEF && data[1] == 8'hCD && data[2] == 8'hAB && data[3] == 8'h00, "HIST_BIN7");
+    frozen.counts[7] = 0;
+    regs.i2c_write(RegHistBin + 8'd28, none);
+    regs.i2c_read(1, data);
+    frozen.counts[7] = 24'h123456;
+    regs.i2c_read(3, data);
+    check(data[0] == 8'h00 && data[1] == 8'h00, "higher bytes from the snapshot");
+    regs.i2c_write(RegHistLastSetup, none);
+    regs.i2c_read(12, data);
+    check(data[2] == 8'h12 && data[3] == 8'h0F && data[4] == 8'h56 && data[5] == 8'h34 &&
+          data[11] == 8'h00, "latched values and HIST_SEQ");
+  endtask
+
+  // the chain reports boundaries and judged frames to its histogram
+  task automatic check_hist_chain();
+    bz_model_params params = new();
+    bz_chain_model chain;
+    bz_slot_in in;
+    bz_slot_out out;
+    bz_hist_period active;
+    params.draw(11);
+    chain = new(params);
+    chain.cfg = bz_model_params::draw_cfg();
+    chain.note_run(-1, 1'b1);
+    for (int s = 0; s < 30; s++) begin
+      in = new();
+      for (int q = 0; q < WordsPerFrame; q++) begin
+        in.valid[q] = 1'b1;
+        in.first[q] = (q == 0);
+        in.data[q]  = {16{12'(300 + 40 * s + 9 * q)}};
+      end
+      if (s == 19) begin
+        in.fc_bytes.push_back(bz_fc_codec::encode(FcSnapshot));
+        in.fc_phases.push_back(1);
+      end
+      out = chain.step(in);
+      if (s >= 9) chain.hist_frame(s - 9, 1'b0, 1'b0);
+    end
+    check(chain.hist.state.swaps == 1 && chain.hist.frozen().last_crossing == 12'd20,
+          "snapshot of slot 20 swaps");
+    check(chain.hist.frozen().counts[31] == 13, "slots 0 to 12 counted at shift 0");
+    active = chain.hist.state.active();
+    check(active.counts.sum() with (item) == 8, "slots 13 to 20 in the active bank");
+    chain.hist.state.count(CntHistCorrected);
+    check(chain.counter(CntHistCorrected) == 1 && chain.flags()[StickyHistCorrected],
+          "HIST counters merged into the chain's");
+  endtask
+
   initial begin
     check_crc();
     check_records();
@@ -1076,8 +1387,15 @@ module tb_model;
     check_shape_rule();
     check_format_chain();
     check_latent_width();
+    check_hist_bins();
+    check_hist_counting();
+    check_hist_exclusion();
+    check_hist_host();
+    check_hist_errors();
+    check_hist_registers();
+    check_hist_chain();
     if (errors != 0 || checks < 3 * MinFrames * 22 + 4 * MinFrames * (16 + 64 + 3) + 16 * 38 +
-                                4 * 160 * (16 + 64 + 6) + 2 * 160 * 64 + 3 * 128 + 40 * 100)
+                                4 * 160 * (16 + 64 + 6) + 2 * 160 * 64 + 3 * 128 + 40 * 100 + 80)
       $fatal(1, "%0d errors in %0d checks", errors, checks);
     $display("TEST PASSED model: %0d checks", checks);
     $finish;
