@@ -739,8 +739,9 @@ planned.
 The histogram cover points are sampled from values found equal to the model. Each word
 read gives its SECDED outcome and, when it holds a count, its word. A whole bank gives
 its setting, the causes that sent frames to EXCLUDED or nowhere and the outcomes of its
-updates. The latched values of a period give the causes of the swap that closed it and
-any snapshot command that met HIST_SNAPSHOT clear.
+updates. A read of HIST_SEQ and the latched values equal to the model confirms every swap
+up to it, so it gives the causes of each swap made since the previous such read, and of
+the period it shows any snapshot command that met HIST_SNAPSHOT clear.
 
 .. list-table::
    :header-rows: 1
@@ -759,9 +760,10 @@ any snapshot command that met HIST_SNAPSHOT clear.
    * - Shower traffic with suspect frames from a stretch in the configuration state,
        score at shift 0 (every other frame in bin 31), five host and five snapshot swaps
        with the latched values read after each, a read across a snapshot swap
-       discarded and read again, a host swap met by a snapshot swap at its boundary
-       (one swap), snapshot commands with HIST_SNAPSHOT clear (no swap), and the
-       setting changes that swap with the latched setting
+       discarded and read again, a host swap written during snapshot swaps in
+       consecutive slots (one swap at its boundary), snapshot commands with
+       HIST_SNAPSHOT clear (no swap), and the setting changes that swap with the latched
+       setting
      - ``top-hist_swaps``
      - ``hist_swap.cause.snapshot``, ``hist_swap.cause.host``,
        ``hist_swap.cause.setting``, ``hist_swap.cause.two_in_one_slot``,

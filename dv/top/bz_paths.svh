@@ -24,4 +24,7 @@
 `define BZ_TMR_QUEUE dut.u_readout.u_accept_ctrl.u_queue
 `define BZ_TMR_SWEEP dut.u_store.u_sweep.u_pointer
 
+// score histogram, bank word b, w is `BZ_HIST.bank_q[b][w]
+`define BZ_HIST dut.u_hist
+
 `endif

@@ -30,7 +30,15 @@ typedef enum int {
   RegisterDecConv      = 25,
   RegisterDecBadAddr   = 26,
   RegisterShape        = 27,
-  RegisterDeadMask     = 28
+  RegisterDeadMask     = 28,
+  RegisterHistSetup    = 29,
+  RegisterHistCtrl     = 30,
+  RegisterHistLastSetup = 31,
+  RegisterHistLastCrossing = 32,
+  RegisterHistLastPeriod = 33,
+  RegisterHistSeq      = 34,
+  RegisterHistBin      = 35,
+  RegisterHistExcluded = 36
 } register_e;
 
 typedef enum int {
@@ -50,7 +58,8 @@ typedef enum int {
   RefusedShapeHalfField   = 13,
   RefusedShapeLatentBits5 = 14,
   RefusedShapeLatentBits6 = 15,
-  RefusedShapeLatentBits7 = 16
+  RefusedShapeLatentBits7 = 16,
+  RefusedHistSetupInRun   = 17
 } refusal_e;
 
 // how the two scores of a frame came out, with both fields of ANOMALY_MODE in one mode
@@ -116,6 +125,15 @@ class bz_cover;
   int skew_ns;
   int unsigned rewrite_phase;
   int unsigned flip_offset;
+  // histogram values found equal to the model
+  int unsigned hist_word_index;
+  int unsigned hist_read_outcome;
+  bit hist_saturated;
+  int unsigned hist_source_value;
+  int unsigned hist_shift;
+  int unsigned hist_cause;
+  int unsigned hist_update_outcome;
+  int unsigned hist_swap_cause;
 
   // last byte of the slot being received, with the code it was sent for
   bit slot_has_byte;
@@ -299,6 +317,14 @@ class bz_cover;
       bins dec_bad_addr = {RegisterDecBadAddr};
       bins shape = {RegisterShape};
       bins dead_mask = {RegisterDeadMask};
+      bins hist_setup = {RegisterHistSetup};
+      bins hist_ctrl = {RegisterHistCtrl};
+      bins hist_last_setup = {RegisterHistLastSetup};
+      bins hist_last_crossing = {RegisterHistLastCrossing};
+      bins hist_last_period = {RegisterHistLastPeriod};
+      bins hist_seq = {RegisterHistSeq};
+      bins hist_bin = {RegisterHistBin};
+      bins hist_excluded = {RegisterHistExcluded};
     }
   endgroup
 
@@ -328,6 +354,8 @@ class bz_cover;
       bins dec_conv_shift = {RegisterDecConv};
       bins shape = {RegisterShape};
       bins dead_mask = {RegisterDeadMask};
+      bins hist_setup = {RegisterHistSetup};
+      bins hist_ctrl = {RegisterHistCtrl};
     }
     read_only: coverpoint read_only {bins ignored = {1};}
   endgroup
@@ -351,6 +379,7 @@ class bz_cover;
       bins shape_latent_bits_5 = {RefusedShapeLatentBits5};
       bins shape_latent_bits_6 = {RefusedShapeLatentBits6};
       bins shape_latent_bits_7 = {RefusedShapeLatentBits7};
+      bins hist_setup_in_run = {RefusedHistSetupInRun};
     }
   endgroup
 
@@ -424,6 +453,70 @@ class bz_cover;
     link_offset: coverpoint flip_offset {bins offset[] = {[0 : 3]};}
   endgroup
 
+  // histogram words read and found equal to the model: each word with a count, the count
+  // at saturation, and the SECDED outcome of the read
+  covergroup hist_counted;
+    word: coverpoint hist_word_index {
+      bins bin[] = {[0 : HistBins - 1]};
+      bins excluded = {HistExcluded};
+    }
+    saturated: coverpoint hist_saturated {bins set = {1};}
+  endgroup
+
+  covergroup hist_read;
+    outcome: coverpoint hist_read_outcome {
+      bins clean = {HistUpdateClean};
+      bins corrected = {HistUpdateCorrected};
+      bins uncorrectable = {HistUpdateUncorrectable};
+      bins marked = {HistUpdateMarked};
+    }
+  endgroup
+
+  // a period whose bank was read back equal to the model: the setting it counted with, why
+  // frames went to EXCLUDED and what its updates found
+  covergroup hist_setting;
+    source: coverpoint hist_source_value {
+      bins score = {HistSourceScore};
+      bins error = {HistSourceError};
+    }
+    shift: coverpoint hist_shift {
+      bins zero = {0};
+      bins middle = {[1 : 22]};
+      bins high = {[23 : 31]};
+    }
+  endgroup
+
+  covergroup hist_exclusion;
+    cause: coverpoint hist_cause {
+      bins suspect = {HistExcludedSuspect};
+      bins decoder_disabled = {HistExcludedDecoderOff};
+      bins parity_hit = {HistExcludedParity};
+      bins marked_bin = {HistExcludedMarkedBin};
+      bins counted_nowhere = {HistCountedNowhere};
+    }
+  endgroup
+
+  covergroup hist_update;
+    outcome: coverpoint hist_update_outcome {
+      bins clean = {HistUpdateClean};
+      bins corrected = {HistUpdateCorrected};
+      bins uncorrectable = {HistUpdateUncorrectable};
+      bins marked = {HistUpdateMarked};
+    }
+  endgroup
+
+  // a swap whose latched values were read back equal to the model, by its causes, and
+  // snapshot commands that met HIST_SNAPSHOT clear
+  covergroup hist_swap;
+    cause: coverpoint hist_swap_cause {
+      bins snapshot = {0};
+      bins host = {1};
+      bins setting = {2};
+      bins two_in_one_slot = {3};
+      bins snapshot_ignored = {4};
+    }
+  endgroup
+
   function new();
     fast_command_code = new();
     fast_command_corrected = new();
@@ -445,6 +538,12 @@ class bz_cover;
     framer_word_flip = new();
     anomaly_outcome = new();
     decoder_values = new();
+    hist_counted = new();
+    hist_read = new();
+    hist_setting = new();
+    hist_exclusion = new();
+    hist_update = new();
+    hist_swap = new();
   endfunction
 
   // fast commands
@@ -504,6 +603,7 @@ class bz_cover;
   function void restart();
     slot_has_byte = 1'b0;
     slot_bytes = 0;
+    foreach (hist_swaps_confirmed[i]) hist_swaps_confirmed[i] = 0;
   endfunction
 
   // accept acting at a slot
@@ -573,9 +673,10 @@ class bz_cover;
   // registers
 
   function register_e register_at(input logic [7:0] address);
-    if (address >= RegCounterBase && address < RegCounterBase + 2 * NumCounters)
-      return RegisterCounter;
+    if (bz_reg_model::counter_index(address) >= 0) return RegisterCounter;
     if (address >= RegDeadMask && address <= RegDeadMaskLast) return RegisterDeadMask;
+    if (address >= RegHistExcluded && address <= RegHistLast) return RegisterHistExcluded;
+    if (bz_reg_model::hist_word_address(address)) return RegisterHistBin;
     case (address)
       RegId: return RegisterId;
       RegVersion: return RegisterVersion;
@@ -603,6 +704,12 @@ class bz_cover;
       RegDecConvShift: return RegisterDecConv;
       RegDecBadAddr, RegDecBadAddr + 1: return RegisterDecBadAddr;
       RegShape, RegShape + 1: return RegisterShape;
+      RegHistSetup: return RegisterHistSetup;
+      RegHistCtrl: return RegisterHistCtrl;
+      RegHistLastSetup: return RegisterHistLastSetup;
+      RegHistLastCrossing, RegHistLastCrossing + 1: return RegisterHistLastCrossing;
+      RegHistLastPeriod, RegHistLastPeriod + 1: return RegisterHistLastPeriod;
+      RegHistSeq: return RegisterHistSeq;
       default: return RegisterUnmapped;
     endcase
   endfunction
@@ -610,7 +717,15 @@ class bz_cover;
   function bit wide_register(input register_e name);
     return name inside {RegisterPrbsLen, RegisterPeriodLen, RegisterParamAddr, RegisterParamData,
                         RegisterBadAddr, RegisterSnapCrossing, RegisterSnapPeriod,
-                        RegisterCounter, RegisterDecBadAddr, RegisterShape};
+                        RegisterCounter, RegisterDecBadAddr, RegisterShape,
+                        RegisterHistLastCrossing, RegisterHistLastPeriod, RegisterHistBin,
+                        RegisterHistExcluded};
+  endfunction
+
+  // the byte that latches a wide register, its low byte
+  function bit low_byte(input register_e name, input logic [7:0] address);
+    if (name == RegisterHistBin || name == RegisterHistExcluded) return address[1:0] == 2'd0;
+    return !address[0];
   endfunction
 
   function logic [7:0] next_pointer(input logic [7:0] address);
@@ -654,13 +769,16 @@ class bz_cover;
     param_address = (regs != null) ? int'(regs.param_addr) : 0;
     foreach (data[i]) begin
       register_name = register_at(address);
-      if (wide_register(register_name) && !address[0]) begin
+      if (wide_register(register_name) && low_byte(register_name, address)) begin
         low = data[i];
       end else begin
         read_only = register_name inside {RegisterId, RegisterVersion, RegisterStatus,
                                           RegisterParamStatus, RegisterBadAddr,
                                           RegisterSnapCrossing, RegisterSnapPeriod,
-                                          RegisterCounter, RegisterDecBadAddr};
+                                          RegisterCounter, RegisterDecBadAddr,
+                                          RegisterHistLastSetup, RegisterHistLastCrossing,
+                                          RegisterHistLastPeriod, RegisterHistSeq,
+                                          RegisterHistBin, RegisterHistExcluded};
         register_write.sample();
         case (register_name)
           RegisterLatency: begin
@@ -679,6 +797,7 @@ class bz_cover;
             else shape_refusals({data[i], low});
           end
           RegisterDeadMask: if (run) refused(RefusedDeadMaskInRun);
+          RegisterHistSetup: if (run) refused(RefusedHistSetupInRun);
           RegisterParamAddr: param_address = int'({data[i][4:0], low});
           RegisterParamData: begin
             if (run && param_address >= DecParamSpaceBase) refused(RefusedDecLoadInRun);
@@ -704,10 +823,10 @@ class bz_cover;
       register_name = register_at(address);
       if (register_name == RegisterCounter) begin
         if (!address[0]) begin
-          counter = (address - RegCounterBase) / 2;
+          counter = bz_reg_model::counter_index(address);
           counter_read.sample();
         end
-      end else if (!wide_register(register_name) || !address[0]) begin
+      end else if (!wide_register(register_name) || low_byte(register_name, address)) begin
         register_read.sample();
       end
       if (register_name == RegisterStatus) begin
@@ -760,6 +879,59 @@ class bz_cover;
   function void framer_flip(input int offset);
     flip_offset = offset;
     framer_word_flip.sample();
+  endfunction
+
+  // histogram
+
+  function void hist_word(input int word, input logic [31:0] value, input int flips,
+                          input bit marked);
+    if (marked) hist_read_outcome = HistUpdateMarked;
+    else if (flips >= 2) hist_read_outcome = HistUpdateUncorrectable;
+    else hist_read_outcome = (flips == 1) ? HistUpdateCorrected : HistUpdateClean;
+    hist_read.sample();
+    if (value[HistUncorrectableBit] || value[HistCountWidth-1:0] == 0) return;
+    hist_word_index = word;
+    hist_saturated = value[HistCountWidth-1:0] == HistCountWidth'(HistCountMax);
+    hist_counted.sample();
+  endfunction
+
+  function void hist_period(input bz_hist_period period);
+    bit counted;
+    counted = 1'b0;
+    for (int w = 0; w < HistBins; w++) counted |= period.counts[w] != 0;
+    if (counted) begin
+      hist_source_value = period.setting.source;
+      hist_shift = period.setting.shift;
+      hist_setting.sample();
+    end
+    foreach (period.exclusions[i]) begin
+      if (period.exclusions[i] == 0) continue;
+      hist_cause = i;
+      hist_exclusion.sample();
+    end
+    foreach (period.updates[i]) begin
+      if (period.updates[i] == 0) continue;
+      hist_update_outcome = i;
+      hist_update.sample();
+    end
+  endfunction
+
+  // HIST_SEQ found equal to the model confirms every swap up to the period's, so each
+  // kind of swap made since the last such read is sampled
+  int hist_swaps_confirmed[HistSwapKinds];
+
+  function void hist_latched(input bz_hist_period period);
+    for (int kind = 0; kind < HistSwapKinds; kind++) begin
+      if (period.swaps_by_kind[kind] > hist_swaps_confirmed[kind]) begin
+        hist_swap_cause = kind;
+        hist_swap.sample();
+      end
+      hist_swaps_confirmed[kind] = period.swaps_by_kind[kind];
+    end
+    if (period.snapshots_ignored > 0) begin
+      hist_swap_cause = 4;
+      hist_swap.sample();
+    end
   endfunction
 endclass
 // verilator lint_on UNUSEDSIGNAL

@@ -292,6 +292,11 @@ package bz_tb_pkg;
     int unsigned           nacks;
     int unsigned           transfers;
     bz_cover               coverage;
+    // cycles of the last transfer: the start of every byte, the start of the last bit of
+    // every byte sent, and the end of the stop
+    longint                byte_cycles[$];
+    longint                last_bit_cycles[$];
+    longint                end_cycle;
 
     function new(virtual bz_tb_if bus, input longint unsigned seed);
       vif = bus;
@@ -363,6 +368,10 @@ package bz_tb_pkg;
     endtask
 
     task automatic start();
+      if (vif.scl == 1'b1) begin
+        byte_cycles.delete();
+        last_bit_cycles.delete();
+      end
       if (vif.scl == 1'b0) begin
         wait_ns((skew_ns > 0) ? skew_ns : 0);
         vif.sda_master = 1'b1;
@@ -384,11 +393,19 @@ package bz_tb_pkg;
       wait_ns(high_ns());
       vif.sda_master = 1'b1;
       wait_ns(bit_ns);
+      end_cycle = longint'(vif.cycle);
     endtask
+
+    // cycles of one bit, rounded up
+    function int bit_cycles();
+      return (bit_ns * 64 + 999) / 1000 + 1;
+    endfunction
 
     task automatic send_byte(input logic [7:0] value, output bit ack);
       bit sampled;
+      byte_cycles.push_back(longint'(vif.cycle));
       for (int i = 7; i >= 0; i--) begin
+        if (i == 0) last_bit_cycles.push_back(longint'(vif.cycle));
         clock_bit(value[i], (i == 0) ? 1'b1 : value[i-1], 1'b1, sampled);
       end
       clock_bit(1'b1, 1'b1, 1'b0, sampled);
@@ -398,6 +415,8 @@ package bz_tb_pkg;
 
     task automatic receive_byte(input bit last, output logic [7:0] value);
       bit sampled;
+      byte_cycles.push_back(longint'(vif.cycle));
+      last_bit_cycles.push_back(-1);
       for (int i = 7; i >= 0; i--) begin
         clock_bit(1'b1, (i == 0) ? last : 1'b1, 1'b1, sampled);
         value[i] = sampled;
@@ -887,6 +906,12 @@ package bz_tb_pkg;
     int unsigned            readout_errors_seen;
     bit                     quiet;
 
+    // histogram values read and compared with the model, reads kept and discarded
+    int unsigned            hist_values_compared;
+    int unsigned            hist_values_wrong;
+    int unsigned            hist_reads_kept;
+    int unsigned            hist_reads_discarded;
+
     // upset campaign: a frame or record that differs from the model must be flagged
     bit                     upset_mode;
     string                  recent_upsets               [$];
@@ -908,6 +933,7 @@ package bz_tb_pkg;
       params.draw(seed * 7 + 5);
       chain = new(params);
       regs  = new(params);
+      regs.hist = chain.hist;
       coverage = new();
       coverage.regs = regs;
       ro_rx.coverage = coverage;
@@ -929,7 +955,7 @@ package bz_tb_pkg;
     endfunction
 
     function int unsigned total_errors();
-      return errors + trig_rx.errors + ro_rx.errors + chain.readout.errors;
+      return errors + trig_rx.errors + ro_rx.errors + chain.readout.errors + chain.hist.errors;
     endfunction
 
     // slots whose flight overlaps a window take either suspect value
@@ -1080,6 +1106,7 @@ package bz_tb_pkg;
             escape($sformatf("slot %0d trigger frame %h expected %h without suspect", frame.slot,
                              frame.bits, expected));
         end
+        chain.hist_frame(longint'(frame.slot), frame.crc_ok && frame.data, frame.suspect);
         frames_checked++;
         if (frame.half) half_frames_checked++;
         else full_frames_checked++;
@@ -1245,6 +1272,9 @@ package bz_tb_pkg;
       bit [7:0] model_data[$];
       bit shape_write;
       bit opened;
+      int hist_index;
+      hist_host_e hist_kind;
+      bz_hist_setup_t hist_value;
       bz_trig_format_t predicted;
       bz_trig_format_t previous;
       longint first;
@@ -1253,7 +1283,10 @@ package bz_tb_pkg;
       shape_write = reaches_shape(pointer, data, predicted);
       opened = shape_write && first >= 0 && predicted != previous;
       if (opened) chain.note_format(first, chain.FormatOpen, predicted);
+      hist_index = hist_command_byte(pointer, data, hist_kind, hist_value);
+      if (hist_index >= 0) chain.hist.hold((lock_cycle >= 0) ? relative(now()) - 2 : 0);
       i2c.write_bytes(pointer, data, ok);
+      if (hist_index >= 0) note_hist_command(hist_index, hist_kind, hist_value);
       if (!ok) error($sformatf("i2c write at %h not acknowledged", pointer));
       foreach (data[i]) model_data.push_back(data[i]);
       regs.i2c_write(pointer, model_data);
@@ -1290,6 +1323,48 @@ package bz_tb_pkg;
         address = regs.next_pointer(address);
       end
       return found;
+    endfunction
+
+    // The data byte of a write that gives the histogram a command, -1 for none: a HIST_SETUP
+    // byte taken in the configuration state or a HIST_CTRL byte with SWAP set. A transfer
+    // may carry one of them only.
+    function int hist_command_byte(input logic [7:0] pointer, input logic [7:0] data[$],
+                                   output hist_host_e kind, output bz_hist_setup_t value);
+      logic [7:0] address;
+      int index;
+      address = pointer;
+      index = -1;
+      kind = HistHostSwap;
+      value = '0;
+      foreach (data[i]) begin
+        if ((address == RegHistSetup && !regs.cfg.run) ||
+            (address == RegHistCtrl && data[i][HistCtrlSwapBit])) begin
+          if (index >= 0) error("HIST_SETUP and HIST_CTRL written in one transfer");
+          index = i;
+          kind = (address == RegHistSetup) ? HistHostSetup : HistHostSwap;
+          value = data[i][HistSetupWidth-1:0];
+        end
+        address = regs.next_pointer(address);
+      end
+      return index;
+    endfunction
+
+    // The command was taken somewhere between the last bit of its byte and the end of the
+    // transfer, with a margin for the synchronizers and the register file; before lock it
+    // waits for slot 0.
+    function void note_hist_command(input int index, input hist_host_e kind,
+                                    input bz_hist_setup_t value);
+      longint first;
+      longint last;
+      first = i2c.last_bit_cycles[2+index] - 2;
+      last = i2c.end_cycle + 32;
+      if (lock_cycle < 0) begin
+        if (frames_from >= 0 && last >= frames_from)
+          error("histogram command written across the lock cycle");
+        chain.hist.host_command(kind, value, -1, -1);
+      end else begin
+        chain.hist.host_command(kind, value, relative(first), relative(last));
+      end
     endfunction
 
     task automatic reg_read(input logic [7:0] pointer, input int count, output logic [7:0] data[$]);
@@ -1505,11 +1580,18 @@ package bz_tb_pkg;
       end
     endtask
 
-    // counters read in one transfer
-    task automatic read_counters(output int values[NumCounters]);
+    // Counters 0 to 21 in one transfer and, when asked, the histogram's in another. The
+    // second transfer is left out otherwise, so that tests with a tight cycle budget keep
+    // it, and the histogram's values then read -1.
+    task automatic read_counters(output int values[NumCounters], input bit hist = 1'b0);
       logic [7:0] data[$];
-      reg_read(RegCounterBase, 2 * NumCounters, data);
-      for (int i = 0; i < NumCounters; i++) values[i] = {data[2*i+1], data[2*i]};
+      reg_read(RegCounterBase, 2 * FirstHistCounter, data);
+      for (int i = 0; i < FirstHistCounter; i++) values[i] = {data[2*i+1], data[2*i]};
+      for (int i = FirstHistCounter; i < NumCounters; i++) values[i] = -1;
+      if (!hist) return;
+      reg_read(RegHistCounterBase, 2 * (NumCounters - FirstHistCounter), data);
+      for (int i = FirstHistCounter; i < NumCounters; i++)
+        values[i] = {data[2*(i-FirstHistCounter)+1], data[2*(i-FirstHistCounter)]};
     endtask
 
     // compare the counters named in the list with the models
@@ -1517,7 +1599,10 @@ package bz_tb_pkg;
                                   input int extra[NumCounters] = '{default: 0});
       int values[NumCounters];
       int expected;
-      read_counters(values);
+      bit hist;
+      hist = 1'b0;
+      foreach (indices[i]) hist |= indices[i] >= FirstHistCounter;
+      read_counters(values, hist);
       foreach (indices[i]) begin
         expected = chain.counter(indices[i]) + regs.counts[indices[i]] + extra[indices[i]];
         if (expected > 65535) expected = 65535;
@@ -1526,6 +1611,180 @@ package bz_tb_pkg;
                 "counter %0d is %0d expected %0d", indices[i], values[indices[i]], expected));
         else if (!quiet) $display("counter %0d = %0d as expected", indices[i], expected);
       end
+    endtask
+
+    // histogram through i2c, compared with the histogram model
+
+    // HIST_SETUP in the configuration state, and the host's swap command
+    task automatic hist_write_setup(input logic [7:0] value);
+      logic [7:0] data[$];
+      data = {value};
+      reg_write(RegHistSetup, data);
+    endtask
+
+    task automatic hist_swap();
+      logic [7:0] data[$];
+      data = {8'h01};
+      reg_write(RegHistCtrl, data);
+    endtask
+
+    // Lock-relative cycles in which the target may have taken data byte index of the last
+    // read: from the start of the byte before it to the end of the byte's first bit.
+    function void read_window(input int index, output longint first, output longint last);
+      if (lock_cycle < 0) begin
+        first = -(longint'(1) << 40);
+        last  = first;
+        return;
+      end
+      first = relative(i2c.byte_cycles[2+index]) - 4;
+      last  = relative(i2c.byte_cycles[3+index]) + longint'(i2c.bit_cycles()) + 4;
+    endfunction
+
+    function void hist_compare(input string name, input longint seen, input longint expected);
+      hist_values_compared++;
+      if (seen != expected) begin
+        hist_values_wrong++;
+        error($sformatf("histogram %s reads %0h, the model holds %0h", name, seen, expected));
+      end
+    endfunction
+
+    // HIST_SEQ of a kept read against the swaps the model made while it was latched
+    function void hist_check_seq(input logic [7:0] seq, input longint first, input longint last);
+      hist_values_compared++;
+      if (!chain.hist.seq_possible(seq, first, last)) begin
+        hist_values_wrong++;
+        error($sformatf("HIST_SEQ reads %0d, the model made %0d swaps before cycle %0d and %0d before %0d",
+                        seq, chain.hist.state.swaps_before(first), first,
+                        chain.hist.state.swaps_before(last + 1), last + 1));
+      end
+    endfunction
+
+    // latched values and the unmapped bytes read from HIST_LAST_SETUP up to HIST_SEQ
+    function bit hist_check_latched(input logic [7:0] tail[$], input bz_hist_period period);
+      int wrong;
+      wrong = hist_values_wrong;
+      hist_compare("HIST_LAST_SETUP", tail[0], 8'(period.last_setup));
+      hist_compare("HIST_LAST_CROSSING", {tail[3], tail[2]}, 16'(period.last_crossing));
+      hist_compare("HIST_LAST_PERIOD", {tail[5], tail[4]}, 16'(period.last_period));
+      hist_compare("address 65", tail[1], 0);
+      for (int i = 6; i < tail.size() - 1; i++)
+        hist_compare($sformatf("address %h", RegHistLastSetup + 8'(i)), tail[i], 0);
+      return hist_values_wrong == wrong;
+    endfunction
+
+    // The latched values and HIST_SEQ from 0x64 up to HIST_SEQ, which the histogram read
+    // ends with. Resolves a pending command and returns the frozen period, null when the
+    // two HIST_SEQ differ.
+    task automatic hist_read_tail(input logic [7:0] seq, input longint seq_first,
+                                  input longint seq_last, output bz_hist_period period);
+      logic [7:0] tail[$];
+      longint first;
+      longint last;
+      period = null;
+      reg_read(RegHistLastSetup, int'(RegHistSeq - RegHistLastSetup) + 1, tail);
+      read_window(tail.size() - 1, first, last);
+      if (tail[$] != seq) begin
+        hist_reads_discarded++;
+        if (!quiet) $display("histogram read discarded: HIST_SEQ %0d then %0d", seq, tail[$]);
+        return;
+      end
+      hist_reads_kept++;
+      if (!chain.hist.resolve(seq, tail[0][HistSetupWidth-1:0], 12'({tail[3], tail[2]}),
+                              {tail[5], tail[4]})) begin
+        hist_values_wrong++;
+        return;
+      end
+      hist_check_seq(seq, seq_first, seq_last);
+      hist_check_seq(seq, first, last);
+      period = chain.hist.frozen_for(seq);
+      if (period == null) begin
+        error($sformatf("HIST_SEQ %0d names no period the model keeps", seq));
+        return;
+      end
+      if (hist_check_latched(tail, period)) coverage.hist_latched(period);
+    endtask
+
+    // HIST_SEQ, the latched values and HIST_SEQ again: the check after a swap
+    task automatic hist_read_latched(output bit kept);
+      logic [7:0] data[$];
+      longint first;
+      longint last;
+      bz_hist_period period;
+      reg_read(RegHistSeq, 1, data);
+      read_window(0, first, last);
+      hist_read_tail(data[0], first, last, period);
+      kept = period != null;
+    endtask
+
+    // The whole frozen bank as a host reads it: HIST_SEQ and the 33 words in one transfer,
+    // then the latched values and HIST_SEQ again. Values are compared only when both
+    // HIST_SEQ agree.
+    task automatic hist_read(output bit kept);
+      logic [7:0] data[$];
+      longint first;
+      longint last;
+      bz_hist_period period;
+      int wrong;
+      reg_read(RegHistSeq, 1 + 4 * HistWords, data);
+      read_window(0, first, last);
+      hist_read_tail(data[0], first, last, period);
+      kept = period != null;
+      if (!kept) return;
+      wrong = hist_values_wrong;
+      for (int w = 0; w < HistWords; w++) begin
+        logic [31:0] value;
+        value = {data[4*w+4], data[4*w+3], data[4*w+2], data[4*w+1]};
+        hist_check_word(period, w, value);
+      end
+      if (hist_values_wrong == wrong) coverage.hist_period(period);
+    endtask
+
+    function void hist_check_word(input bz_hist_period period, input int word,
+                                  input logic [31:0] value);
+      string name;
+      name = (word == HistExcluded) ? "HIST_EXCLUDED" : $sformatf("HIST_BIN%0d", word);
+      if (!period.word_known(word)) begin
+        hist_values_compared++;
+        hist_values_wrong++;
+        error($sformatf("%s of period %0d is not exact in the model", name, period.number));
+        return;
+      end
+      hist_compare(name, value, period.word_value(word));
+      if (value == period.word_value(word))
+        coverage.hist_word(word, value, $countones(period.flips[word]), period.marks[word]);
+    endfunction
+
+    task automatic hist_read_kept(input int tries);
+      bit kept;
+      for (int i = 0; i < tries; i++) begin
+        hist_read(kept);
+        if (kept) return;
+      end
+      error($sformatf("no histogram read kept in %0d tries", tries));
+    endtask
+
+    // one word, latched on its first byte, against the period frozen then
+    task automatic hist_read_word(input int word, output logic [31:0] value);
+      logic [7:0] data[$];
+      longint first;
+      longint last;
+      int low;
+      int high;
+      reg_read(RegHistBin + 8'(4 * word), 4, data);
+      value = {data[3], data[2], data[1], data[0]};
+      read_window(0, first, last);
+      chain.hist.settle();
+      if (chain.hist.pending) begin
+        error("histogram word read while a command is unresolved");
+        return;
+      end
+      low  = chain.hist.state.swaps_before(first);
+      high = chain.hist.state.swaps_before(last + 1);
+      if (low != high || !chain.hist.state.periods.exists(low - 1)) begin
+        error($sformatf("histogram word %0d read while swap %0d may have taken place", word, high));
+        return;
+      end
+      hist_check_word(chain.hist.state.periods[low-1], word, value);
     endtask
 
     // link reset acting two slots after the current one

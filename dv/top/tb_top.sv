@@ -87,6 +87,17 @@ module tb_top;
       .code_o(golden_code)
   );
 
+  // histogram codewords for deposits
+  logic [HistCountWidth-1:0] hist_data;
+  logic [ HistCodeWidth-1:0] hist_code;
+
+  bz_secded_enc #(
+      .DataWidth(HistCountWidth)
+  ) u_hist_enc (
+      .data_i(hist_data),
+      .code_o(hist_code)
+  );
+
   // every flop and memory of the elaborated design, generated at build time
   `include "bz_upset_targets.svh"
 
@@ -133,6 +144,24 @@ module tb_top;
       2: `BZ_BANK_MEM(2) [row][bit_index] = ~`BZ_BANK_MEM(2) [row][bit_index];
       default: `BZ_BANK_MEM(3) [row][bit_index] = ~`BZ_BANK_MEM(3) [row][bit_index];
     endcase
+  endtask
+
+  // A histogram bank word set to the codeword of a count with the given bits inverted, or
+  // one stored bit inverted, each noted in the model for the cycle it is made in
+  task automatic hist_deposit(input int bank, input int word, input longint count,
+                              input logic [HistCodeWidth-1:0] flips);
+    hist_data = HistCountWidth'(count);
+    #1ps;
+    `BZ_HIST.bank_q[bank][word] = hist_code ^ flips;
+    env.chain.hist.deposit(env.relative(env.now()), bank, word, 1'b1, count, flips);
+  endtask
+
+  task automatic hist_flip(input int bank, input int word, input int bit_index);
+    logic [HistCodeWidth-1:0] mask;
+    mask = '0;
+    mask[bit_index] = 1'b1;
+    `BZ_HIST.bank_q[bank][word] = `BZ_HIST.bank_q[bank][word] ^ mask;
+    env.chain.hist.deposit(env.relative(env.now()), bank, word, 1'b0, 0, mask);
   endtask
 
   task automatic upset_meta(input int row, input int bit_index);
@@ -509,6 +538,17 @@ module tb_top;
   `include "tests/test_format_compat.svh"
   `include "tests/test_format_copy_upset.svh"
   `include "tests/test_half_parity_upset.svh"
+  `include "tests/test_hist_common.svh"
+  `include "tests/test_hist_swaps.svh"
+  `include "tests/test_hist_settings.svh"
+  `include "tests/test_hist_sources.svh"
+  `include "tests/test_hist_reset.svh"
+  `include "tests/test_hist_upset_common.svh"
+  `include "tests/test_hist_saturation.svh"
+  `include "tests/test_hist_word_upset.svh"
+  `include "tests/test_hist_update_upset.svh"
+  `include "tests/test_hist_parity_upset.svh"
+  `include "tests/test_hist_copy_upset.svh"
 
   // Each test runs in a process of its own, so that the simulator compiles every test as a
   // coroutine of its own and not all of them as one.
@@ -584,6 +624,15 @@ module tb_top;
   `BZ_TEST("format_compat", test_format_compat())
   `BZ_TEST("format_copy_upset", test_format_copy_upset())
   `BZ_TEST("half_parity_upset", test_half_parity_upset())
+  `BZ_TEST("hist_swaps", test_hist_swaps())
+  `BZ_TEST("hist_settings", test_hist_settings())
+  `BZ_TEST("hist_sources", test_hist_sources())
+  `BZ_TEST("hist_reset", test_hist_reset())
+  `BZ_TEST("hist_saturation", test_hist_saturation())
+  `BZ_TEST("hist_word_upset", test_hist_word_upset())
+  `BZ_TEST("hist_update_upset", test_hist_update_upset())
+  `BZ_TEST("hist_parity_upset", test_hist_parity_upset())
+  `BZ_TEST("hist_copy_upset", test_hist_copy_upset())
 `undef BZ_TEST
 
   // the parameter load in parts, one process for all parts

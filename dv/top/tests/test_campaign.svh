@@ -24,7 +24,8 @@ endtask
 task automatic campaign_bring_up_decoder(input int latency, input logic [3:0] mode,
                                          input bit draw = 1'b1,
                                          input logic [15:0] shape = 16'(ShapeReset),
-                                         input logic [NumChannels-1:0] mask = '0);
+                                         input logic [NumChannels-1:0] mask = '0,
+                                         input logic [7:0] hist_setup = 8'(HistSetupReset));
   bit shaped;
   shaped = shape[ShapeWidth-1:0] != ShapeReset;
   if (draw) env.params.draw_decoder(seed * 7 + 6);
@@ -43,6 +44,7 @@ task automatic campaign_bring_up_decoder(input int latency, input logic [3:0] mo
     env.write_setting(RegDeadMask, data);
   end
   env.write_anomaly_mode(mode);
+  if (hist_setup != 8'(HistSetupReset)) env.hist_write_setup(hist_setup);
   env.enter_run();
   env.start_frames(env.now() + 100);
   env.wait_until(env.now() + 104);
@@ -163,9 +165,103 @@ longint largest_repair;
 int unread_repaired;
 longint largest_unread_repair;
 bit traffic_done;
+bit control_done;
 int campaign_accepts;
 int control_accesses;
 int decoder_readbacks;
+
+// The histogram after the upsets: a snapshot swap freezes the bank that counted the whole
+// campaign, which is read without the model's exact compare, because upsets the model does
+// not know may move frames. Every frame of the period must be counted once, less one per
+// word an update found uncorrectable, and a frame may leave its bin for EXCLUDED only with a
+// counted parity hit or a mark. A word read with bit 31 holds its data bits as stored, so
+// its count is known only to lie between 0 and the model's, and the sum is then bounded.
+localparam int CampaignHistShift = 14;
+
+task automatic campaign_hist_check();
+  logic [7:0] data[$];
+  logic [7:0] tail[$];
+  logic [7:0] counters[$];
+  bz_hist_period period;
+  int slot;
+  int frames;
+  int uncorrectable;
+  int parity_hits;
+  int corrected;
+  longint known;
+  longint unknown_bound;
+  longint left_bins;
+  longint left;
+  longint expected;
+  int uncertain[$];
+  bit marked_excluded;
+  string marked;
+  // the last slow-control access must have ended, the bus is shared
+  wait (control_done);
+  slot = env.slot_number + 2;
+  env.command(slot, FcSnapshot, 0);
+  env.wait_until(env.cycle_of(slot + 12, 3));
+  env.reg_read(RegHistSeq, 1 + 4 * HistWords, data);
+  env.reg_read(RegHistLastSetup, int'(RegHistSeq - RegHistLastSetup) + 1, tail);
+  env.reg_read(RegHistCounterBase, 2 * (NumCounters - FirstHistCounter), counters);
+  corrected = int'({counters[1], counters[0]});
+  uncorrectable = int'({counters[3], counters[2]});
+  parity_hits = int'({counters[5], counters[4]});
+
+  period = env.chain.hist.frozen();
+  if (tail[$] != data[0] || data[0] != env.chain.hist.seq() || period.closed_slot != slot) begin
+    env.error($sformatf("campaign histogram: HIST_SEQ %0d then %0d, the model made %0d swaps, the last at slot %0d, the snapshot was at %0d",
+                        data[0], tail[$], env.chain.hist.seq(), period.closed_slot, slot));
+    return;
+  end
+  void'(env.hist_check_latched(tail, period));
+  frames = period.frames;
+
+  // words of unknown count, then the frames each known bin lost
+  known = 0;
+  unknown_bound = 0;
+  left_bins = 0;
+  marked = "";
+  marked_excluded = 1'b0;
+  for (int w = 0; w < HistWords; w++) begin
+    logic [31:0] value;
+    value = {data[4*w+4], data[4*w+3], data[4*w+2], data[4*w+1]};
+    if (period.unknown[w]) uncertain.push_back(w);
+    if (value[30:HistCountWidth] != 0)
+      env.error($sformatf("campaign histogram: word %0d reads %h", w, value));
+    if (value[HistUncorrectableBit]) begin
+      marked = {marked, $sformatf(" %0d", w)};
+      if (w == HistExcluded) marked_excluded = 1'b1;
+      else unknown_bound += period.counts[w];
+      continue;
+    end
+    known += value[HistCountWidth-1:0];
+    if (w == HistExcluded) continue;
+    left = period.counts[w] - longint'(value[HistCountWidth-1:0]);
+    if (left < 0)
+      env.error($sformatf("campaign histogram: bin %0d counts %0d, %0d more than the model's frames",
+                          w, value[HistCountWidth-1:0], -left));
+    else left_bins += left;
+  end
+  if (uncertain.size() > 0)
+    env.error($sformatf("campaign histogram: %0d words of the model are not exact", uncertain.size()));
+  if (left_bins > parity_hits)
+    env.error($sformatf("campaign histogram: %0d frames left unmarked bins for EXCLUDED with %0d parity hits counted",
+                        left_bins, parity_hits));
+
+  // every frame counted once, less one per uncorrectable word
+  expected = longint'(frames) - longint'(uncorrectable);
+  if (marked == "" && known != expected)
+    env.error($sformatf("campaign histogram: bins and EXCLUDED hold %0d frames, %0d expected (%0d frames, %0d uncorrectable)",
+                        known, expected, frames, uncorrectable));
+  if (marked != "" && (known > expected ||
+                       (!marked_excluded && known + unknown_bound < expected)))
+    env.error($sformatf("campaign histogram: %0d frames in words read clean, %0d expected less up to %0d in words%s read with bit 31",
+                        known, expected, unknown_bound, marked));
+  if (marked != "") $display("campaign: histogram words read with bit 31:%s", marked);
+  $display("campaign: histogram of %0d frames, %0d in words read clean, %0d left bins, HIST_CORRECTED %0d, HIST_UNCORRECTABLE %0d, HIST_PARITY_HITS %0d",
+           frames, known, left_bins, corrected, uncorrectable, parity_hits);
+endtask
 
 // random single upsets over every flop and memory bit of the elaborated design
 task automatic test_campaign();
@@ -269,7 +365,8 @@ task automatic test_campaign();
 
   watchdog_limit = 200_000 + longint'(upsets) * longint'(gap_max + 20);
   env.ro_rx.ready_percent = 70;
-  campaign_bring_up_decoder(64, mode, 1'b1, shape, mask);
+  campaign_bring_up_decoder(64, mode, 1'b1, shape, mask,
+                            hist_setup_byte(HistSourceScore, CampaignHistShift, 1'b1));
   if (env.chain.cfg.shape != bz_shape_t'(shape[ShapeWidth-1:0]))
     $fatal(1, "campaign: SHAPE %h did not reach the model", shape);
   if (env.chain.cfg.dead_mask != mask)
@@ -278,6 +375,7 @@ task automatic test_campaign();
   env.trig_rx.crc_judged = 1'b1;
   env.ro_rx.crc_judged = 1'b1;
   traffic_done = 1'b0;
+  control_done = 1'b0;
   campaign_accepts = 0;
   control_accesses = 0;
   decoder_readbacks = 0;
@@ -326,6 +424,7 @@ task automatic test_campaign();
         end
         control_accesses++;
       end
+      control_done = 1'b1;
     end
   join_none
 
@@ -522,6 +621,7 @@ task automatic test_campaign();
   traffic_done = 1'b1;
   env.wait_cycles(200);
   env.drain(20_000);
+  campaign_hist_check();
 
   $display("campaign: %0d upsets, %0d in flops (%0d of %0d registers, %0d distinct bits),",
            flop_upsets + memory_upsets, flop_upsets, flops_hit.num(), UpsetFlops,
