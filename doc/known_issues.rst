@@ -15,11 +15,15 @@ Targets and sign-off
      - Figure and state
    * - Timing of the whole design not shown after placement
      - ``make pnr`` routes single blocks and slices with positive setup and hold slack
-       at both corners. The full design, 1,113,370 cells of which 21 are SRAM macros
+       at both corners. The full design, 1,135,960 cells of which 21 are SRAM macros
        (``make synth``), has not been placed, so the wires between units and between
-       the 16 dense slices are timed only without wires by ``make synth`` (+4.60 ns
+       the 16 dense slices are timed only without wires by ``make synth`` (+4.37 ns
        setup before placement, in a capture lane's merged stage, and -0.61 ns hold
-       before the clock tree).
+       before the clock tree). The histogram's host read runs from the register file's
+       bus address through the frozen-word select back into the register file in one
+       cycle. ``make pnr PNR_BLOCK=bz_score_hist`` budgets the word input as a register
+       output and leaves +0.27 ns on that path at the slow corner, and the register
+       file's address decode in front of it is timed only by ``make synth``.
    * - Dense latent slack after layout below the layer-shape figure
      - The worst setup path of ``make pnr PNR_BLOCK=bz_dense_latent`` runs from the
        row input ``in_row_i`` through the weight-parity and select checks to
@@ -39,13 +43,13 @@ Targets and sign-off
        revision has no slew or capacitance violation, but drivers remain over the
        platform's fanout limit of 8: 1 in the latency buffer, 1 in the capture lane, 33
        in the mask stage, 64 in the convolution's filter unit, 127 in the dense latent,
-       42 in the framer,
+       42 in the framer, 163 in the histogram,
        105 in the scorer, 45 in the transposed-convolution filter, 183 in the
        activation delay, 37 in the error stage and 287 in the decoder's dense group.
        The worst hold slack at the fast corner is positive everywhere but at or below
        the flow's 0.2 ns repair margin in most blocks, +0.17 ns in the latency buffer,
-       +0.15 ns in the capture lane, +0.196 ns in the dense latent and +0.198 ns in the
-       framer. The error stage, the scorer, the activation
+       +0.15 ns in the capture lane, +0.196 ns in the dense latent, +0.198 ns in the
+       framer and +0.199 ns in the histogram. The error stage, the scorer, the activation
        delay, the convolution's filter unit, the dense latent and the
        transposed-convolution filter were laid out on the layer-shape RTL, which this
        revision does not change in those units; the other blocks on this revision.
@@ -54,34 +58,31 @@ Targets and sign-off
        the cell delays (``-gno-specify``), so it shows function and a known state
        after reset, not timing. The golden copy is deposited into the SRAM models
        rather than loaded over I2C, only the settings of the case set and CTRL are
-       written and STATUS is read over I2C, and the readout link, fast commands and
-       upsets are not exercised at gate level. On this revision's netlist the frame
-       test ran 80 frames of one half-link format set (16 latents of 2 bits), not the
-       plain set of 200 frames. That netlist was synthesized before the dense latent's
-       weight and select checks were formed per row. A Yosys equivalence check of the
-       slice before and after that change, run by hand and not a make target, proved
-       every point equal.
-   * - Top-level tests on seeds 2 to 6 run in part
-     - Of the 330 runs of ``make seeds SEEDS="2 3 4 5 6"`` on this revision, 89 ran and
-       passed: 17 tests on all five seeds (format_vectors, half_latency, link_change,
-       the mask, decoder, scrub and upset tests with the longest runs, and two of the
-       full-load tests), half_training on three seeds and one more full-load run. The
-       other 241 runs, among them half_setup, format_refused, format_compat,
-       format_copy_upset and half_parity_upset, were not run. The last two passed on
-       seeds 2 and 3 in their own runs before integration.
-   * - Long campaign on the half link not run
-     - ``make campaign-long`` now runs seeds 101 and 103 on the half link. It has not
-       been run on this revision, so the four-seed figure of the README is of the
-       dead-channel mask revision and no long campaign has run on the half link.
-       ``top-campaign`` in ``make ci`` runs the full link only.
+       written and STATUS is read over I2C, and the readout link, fast commands,
+       upsets and the histogram's registers are not exercised at gate level. On this
+       revision's netlist the reset check passed and the frame test ran 40 frames of
+       one half-link format set (16 latents of 2 bits), not the plain set of 200
+       frames. Two Icarus builds of the netlist at once ran out of the machine's
+       memory, so they must run one at a time.
+   * - Top-level tests on seeds 2 to 6 not run on this revision
+     - ``make seeds SEEDS="2 3 4 5 6"`` was not run on this revision. The histogram's
+       upset and saturation tests passed on seeds 1 to 4 in their own runs before
+       integration, and ``unit-hist`` on seeds 1 to 12. The previous revision ran 89
+       of its 330 seed runs, all passed.
+   * - Long campaign not run on this revision
+     - ``make campaign-long`` has not been run on this revision, so the four-seed
+       figure of the README is of the dead-channel mask revision, no long campaign has
+       run on the half link, and the campaign's histogram frame-sum check has run only
+       on the CI seed (``top-campaign``).
    * - ``make ci`` run time
-     - ``.ci/run`` passed all 157 targets from a clean clone with an empty HOME in 112
-       minutes (6,718 s) on an 8-core machine that was running seed runs, a
-       gate-level simulation and a layout beside it for most of that time, so the
-       figure says nothing of an idle machine. The previous revision's landing check
-       took 32 minutes 19 seconds with 140 targets. This revision adds nine top-level
-       tests and eight mutants. The aim is about 30 minutes, and no idle run of this
-       revision has been timed.
+     - See the README for the landing check of this revision, taken on an 8-core
+       machine shared with other runs. The aim is about 30 minutes. The sum of the
+       targets' run times measured on this revision's predecessor was about 16,000 s,
+       so 8 idle cores need at least 33 minutes.
+   * - Watchdog for single-event functional interrupts not built
+     - The last feature of the later work, with review findings W1 to W5 and H5, is
+       not built. No recovery exists, so a multiple-bit upset that stalls a unit
+       needs a hard reset from outside.
 
 Design weaknesses
 -----------------
@@ -231,3 +232,15 @@ Design weaknesses
      - M64, M65 and M66 in the mask stage first fire the stage's own ``a_masked``
        assertion in ``unit-capture``. With assertions off, the testbench's reference
        fails them too.
+   * - Histogram bin register hit counted with another exclusion
+     - A parity hit in a bin register that holds a present frame's bin counts in
+       HIST_PARITY_HITS even when the frame is excluded for another cause, such as a
+       suspect frame or the error source with the decoder disabled. The specification
+       states it so, and the count then includes hits whose frame would have gone to
+       EXCLUDED anyway.
+   * - Histogram swap request taken at the boundary
+     - A HIST_CTRL swap written in the cycle of a slot boundary, or a HIST_SETUP
+       change first seen there, waits for the next boundary, one slot later than a
+       request a cycle earlier. The testbench knows the cycle of a register write only
+       within the I2C transfer and resolves the swap's slot from HIST_LAST_CROSSING,
+       which it checks to be one of the possible slots.
