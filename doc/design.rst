@@ -971,5 +971,6 @@ Name                                                Contents
 ``u_hist.u_err_bin_reg``                            ``bz_par_reg`` of {error, bin}
 ``u_hist.u_request``                                update request of cycle 30
 ``u_hist.u_update``                                 update control of cycles 31 and 32
-``u_hist.update_code_q``                            codeword read, cycles 31 and 32
+``u_hist.update_code_q``                            codeword read, loaded at the end of cycle
+                                                    31 and held in cycle 32
 ==================================================  ==========================================

@@ -912,7 +912,8 @@ is known until cycle 30. When one of them fails parity while it holds the bin of
 frame, the frame is counted in EXCLUDED and HIST_PARITY_HITS counts one, once per
 frame, whatever other cause also excludes the frame. Such a hit sets no suspect bit and does not count in PARITY_HITS, because the
 trigger frame does not use the value. A hit in a register that holds no frame's bin
-is not counted.
+is not counted, and neither is a hit in the bin register of the source that the active
+setting does not select.
 
 The setting, the bank pointer, HIST_SEQ, the swap request, the latched values, the
 marks and the control of the update are triplicated, so a single upset in them is

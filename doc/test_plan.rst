@@ -798,7 +798,11 @@ the period it shows any snapshot command that met HIST_SNAPSHOT clear.
        an upset of the update's codeword between the read and the write, a parity hit
        in each bin register, a marked bin and a marked EXCLUDED, and a count at
        16,777,215
-     - no top-level test yet, the model's side in ``unit-model``
+     - ``top-hist_saturation``, ``top-hist_word_upset``, ``top-hist_update_upset``,
+       ``top-hist_parity_upset``, ``top-hist_copy_upset``, ``top-campaign`` (the sum of
+       the bins and EXCLUDED against the model's frames of the period, less one per
+       counted uncorrectable word and bounded where a word reads with bit 31), and the
+       model's side in ``unit-model``
      - ``hist_read.outcome.corrected``, ``hist_read.outcome.uncorrectable``,
        ``hist_read.outcome.marked``, ``hist_update.outcome.corrected``,
        ``hist_update.outcome.uncorrectable``, ``hist_update.outcome.marked``,

@@ -217,12 +217,12 @@ the package they share. Every other figure was measured on this revision's RTL.
 | refused and changed shapes | the six SHAPE values of stride 1 with three to eight filters refused with REFUSED and SHAPE_REFUSED, SHAPE writes in the run state refused with REFUSED alone, REFUSED_WRITES 9 for 9 refusals; three shapes in turn under traffic, every frame in flight across a change suspect (1,252 slots), 4,451 run-state slots clean, none lost | as specified | `make top-shape_refused`, `make top-shape_change` |
 | upsets in words that a shape reads and does not read | 21 upsets in unread words (step-0 dense words at stride 1, latents, lanes and filters not in use, MEAN and IV, decoder groups past DEC_FILTERS): 32,254 frames equal to the model, none suspect, PARITY_HITS and DEC_PARITY_HITS unchanged, the slowest repaired in 2,338 cycles; 8 upsets in filter-0 and filter-1 words at stride 1: every one of 17 frames that read a failing word suspect, repaired in at most 12 cycles; 126 flips of the 42 new shape copies: TMR_CORRECTED +126, no frame changed or suspect; a reduced shape loaded with zeros in its unread words: counters, BAD_ADDR and DEC_BAD_ADDR see exactly the injected faults over 106,204 cycles | unread words never flag, read words always flag, every word repaired within 2,560 cycles | `make top-shape_unread_upset`, `make top-shape_stride1_upset`, `make top-shape_copy_upset`, `make top-shape_zero_load` |
 | latent widths and the half link against the NumPy integer model | 1,160 vectors in seven formats, the reset format, 16 latents of 4 bits on the full link and on the half link 16 of 2 bits, 10 of 3, 8 of 4, 6 of 5 and 5 of 6 bits (the last at stride 1 with nine channels masked): every link word, latent, anomaly bit, energy sum, rebuilt activation and err equal to NumPy, 800 vectors on the half link with bits 31:16 at 0 | every value equal | `make top-format_vectors` |
-| refused formats and earlier SHAPE values (review finding F1) | VERSION 0x05; 30 SHAPE values written in the configuration state, the 13 legal ones read back as written, the 21 refused (one latent past the half link's 32-bit field at every W, LATENT_BITS 5 to 7 on both links, 0xFC1B, 0x7FFF, two causes in one value) each counted once with REFUSED and SHAPE_REFUSED and SHAPE kept, four run-state writes refused with REFUSED alone; seven earlier values and the four earlier NumPy sets accepted unchanged, read back and equal to the model or NumPy on the full link in the reset format (640 vectors, 85,977 frames), SHAPE 0x07FF after a hard reset on the half link | as specified | `make top-format_refused`, `make top-format_compat`, `make top-shape_refused`, `make unit-slowctrl` |
+| refused formats and earlier SHAPE values (review finding F1) | VERSION 0x06; 30 SHAPE values written in the configuration state, the 13 legal ones read back as written, the 21 refused (one latent past the half link's 32-bit field at every W, LATENT_BITS 5 to 7 on both links, 0xFC1B, 0x7FFF, two causes in one value) each counted once with REFUSED and SHAPE_REFUSED and SHAPE kept, four run-state writes refused with REFUSED alone; seven earlier values and the four earlier NumPy sets accepted unchanged, read back and equal to the model or NumPy on the full link in the reset format (640 vectors, 85,977 frames), SHAPE 0x07FF after a hard reset on the half link | as specified | `make top-format_refused`, `make top-format_compat`, `make top-shape_refused`, `make unit-slowctrl` |
 | half-link training, link changes and set-up (review finding F2) | 8 link resets on the half link, 4 of them restarting a training, 29 alignment and 67 PRBS frames as specified; five runs changing the link in turn with a link reset after each: 19,239 frames, every one decoded in exactly one width, none mixed or undecodable, the frames across each change and in the configuration state suspect, 700 clean data frames in each run; after a hard reset, a half-link SHAPE write and a link reset, every one of 2,399 frames from the first training frame on decoded on the half link | as specified | `make top-half_training`, `make top-link_change`, `make top-half_setup` |
 | upsets of the format copies and the latent registers on the half link | 720 single flips of the framer's format copy, LATENT_BITS in the 16 latents' shape copies and SHAPE bits 14:11 of the register file in three formats: TMR_CORRECTED +720, all 35,756 frames and 2,326 records equal to the model and none suspect, SHAPE unchanged; 64 data and parity flips of the 16 latent registers on the half link: exactly the 64 owning frames suspect, PARITY_HITS and SUSPECT_FRAMES +64 | every upset outvoted, every parity hit flagged | `make top-format_copy_upset`, `make top-half_parity_upset` |
 | dead-channel masks against the NumPy integer model | 1,920 vectors with eight masks (corners, edges, masked channels in rows 1, 3 and 5 and in rows 2, 4 and 6, adjacent pairs, a channel with no live neighbor, a whole row, eight random channels) in the reset shape and at stride 1 with two filters, every latent, anomaly bit, energy sum, rebuilt activation and err equal to NumPy, every neighbor count from 0 to 4 present; a shower run of 2,404 frames with three dead and three saturated channels masked, every frame and record equal to the model, the masked saturated channels gone from the energy sum in 1,950 frames and their raw values kept in all 132 records | every value equal | `make top-mask_vectors`, `make top-mask_shower` |
 | interpolation of a masked channel | every sum S for every count of live neighbors n from 0 to 4 (S up to 1,020) equal to (2S + n) div (2n), and every lane's output checked against a reference with true division under random masks | every value equal | `make unit-mask`, `make unit-capture` |
-| DEAD_MASK writes, readback and copies | VERSION 0x05; every DEAD_MASK register taken and read back in the configuration state; 18 writes in the run state refused with REFUSED alone, REFUSED_WRITES +18, the mask unchanged; 36 flips of the three copies of the capture's mask copy under traffic, TMR_CORRECTED +36, all 8,964 frames and 422 records equal to the model and none suspect | as specified | `make top-mask_refused`, `make top-mask_copy_upset`, `make unit-slowctrl` |
+| DEAD_MASK writes, readback and copies | VERSION 0x06; every DEAD_MASK register taken and read back in the configuration state; 18 writes in the run state refused with REFUSED alone, REFUSED_WRITES +18, the mask unchanged; 36 flips of the three copies of the capture's mask copy under traffic, TMR_CORRECTED +36, all 8,964 frames and 422 records equal to the model and none suspect | as specified | `make top-mask_refused`, `make top-mask_copy_upset`, `make unit-slowctrl` |
 | parity upsets of the capture registers (review finding N1) | 46 flips of the input, energy, activation, raw-delay and raw registers of a lane and the mask stage's hold and output registers, at words 0, 1 and 3 of a slot and in the activation register while it holds the next slot's word 0: of 593 slots judged, exactly the 46 owning slots suspect, raw suspect in the records of the 23 accepted owners only, PARITY_HITS +46 | every hit flags exactly the owning slot | `make top-mask_parity_upset`, `make unit-capture` |
 | histogram against the model, normal operation | every bin, EXCLUDED, HIST_SEQ and latched value read over I2C equal to the model: 363 values over 367 swaps by snapshot command, host command and both in one slot, with snapshots ignored while HIST_SNAPSHOT is clear and a read straddling a swap discarded and repeated (178,912 frames); 319 values over nine swaps with shifts 0, 12 and 23, setting changes that swap and the latched setting, crossing and period (159,650 frames); 308 values with the reconstruction error as source, with the decoder disabled every frame in EXCLUDED (152,929 frames); 154 values across a reset in mid-traffic and a read in the first cycle after reset, both banks 0 and HIST_SEQ 0 (61,243 frames); every trigger frame of these runs equal to the model | every value equal | `make top-hist_swaps`, `make top-hist_settings`, `make top-hist_sources`, `make top-hist_reset` |
 | histogram saturation and upsets (review findings H2 to H4) | a bin and EXCLUDED deposited near 2^24 - 1 with valid check bits stay at 16,777,215 (135 values); single and double errors in active and frozen words and in EXCLUDED corrected, marked, counted and excluded as specified (127 values); one bit of each update register between read and write changes no value read; a parity upset in each bin register counts in HIST_PARITY_HITS with the frame in EXCLUDED, PARITY_HITS and the trigger frame unchanged; single upsets of every triplicated histogram register under traffic change no value; every value read and every trigger frame equal to the model | every value equal | `make top-hist_saturation`, `make top-hist_word_upset`, `make top-hist_update_upset`, `make top-hist_parity_upset`, `make top-hist_copy_upset` |
