@@ -75,8 +75,9 @@ Targets and sign-off
        run on the half link, and the campaign's histogram frame-sum check has run only
        on the CI seed (``top-campaign``).
    * - ``make ci`` run time
-     - See the README for the landing check of this revision, taken on an 8-core
-       machine shared with other runs. The aim is about 30 minutes. The sum of the
+     - ``.ci/run`` passed all 175 targets of this revision in 47 minutes on an 8-core
+       machine that ran other builds for its first 25 minutes. The aim is about 30
+       minutes, and no idle run has been timed. The sum of the
        targets' run times measured on this revision's predecessor was about 16,000 s,
        so 8 idle cores need at least 33 minutes.
    * - Watchdog for single-event functional interrupts not built

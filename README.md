@@ -227,10 +227,10 @@ the package they share. Every other figure was measured on this revision's RTL.
 | histogram against the model, normal operation | every bin, EXCLUDED, HIST_SEQ and latched value read over I2C equal to the model: 363 values over 367 swaps by snapshot command, host command and both in one slot, with snapshots ignored while HIST_SNAPSHOT is clear and a read straddling a swap discarded and repeated (178,912 frames); 319 values over nine swaps with shifts 0, 12 and 23, setting changes that swap and the latched setting, crossing and period (159,650 frames); 308 values with the reconstruction error as source, with the decoder disabled every frame in EXCLUDED (152,929 frames); 154 values across a reset in mid-traffic and a read in the first cycle after reset, both banks 0 and HIST_SEQ 0 (61,243 frames); every trigger frame of these runs equal to the model | every value equal | `make top-hist_swaps`, `make top-hist_settings`, `make top-hist_sources`, `make top-hist_reset` |
 | histogram saturation and upsets (review findings H2 to H4) | a bin and EXCLUDED deposited near 2^24 - 1 with valid check bits stay at 16,777,215 (135 values); single and double errors in active and frozen words and in EXCLUDED corrected, marked, counted and excluded as specified (127 values); one bit of each update register between read and write changes no value read; a parity upset in each bin register counts in HIST_PARITY_HITS with the frame in EXCLUDED, PARITY_HITS and the trigger frame unchanged; single upsets of every triplicated histogram register under traffic change no value; every value read and every trigger frame equal to the model | every value equal | `make top-hist_saturation`, `make top-hist_word_upset`, `make top-hist_update_upset`, `make top-hist_parity_upset`, `make top-hist_copy_upset` |
 | histogram unit | 246,707 checks of the read port, HIST_SEQ, the latched values and every event against the unit test's own reference, every bin of both sources, each exclusion and swap cause, saturation and upsets of every register type, on seed 1 (seeds 1 to 12 pass) | every value equal | `make unit-hist` |
-| line and branch coverage of the RTL | previous revision, not yet taken on this one: 98.0% of Verilator's points (865 of 883) over every unit and top-level test, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
-| cover points of the test plan | previous revision, not yet taken on this one: 326 of 326 hit, none of the 326 points named in `doc/test_plan.rst` missing from the data, every latent width on each link, a saturated latent at each width and sign, each refusal cause and half-link training among them | every point hit | `make ci` (coverage-report) |
-| mutants killed | the eight rows M75 to M82 over the histogram's lines (four control rows in the histogram and the register file, four datapath rows in the histogram and the decoder's error stage) each killed in its own run; on the previous revision 65 of 66 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; the eight rows M67 to M74 over the lines of the latent widths (four control rows in the framer, four datapath rows in the dense latent and the PRBS generator) all killed | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| `make ci` run time | not yet measured on this revision; previous revision: 157 targets passed, 0 failed, in 112 minutes (6,718 s) from a clean clone with an empty HOME on a machine of 8 cores shared with seed runs, a gate-level simulation and a layout for most of that time, so not an idle figure; the previous revision's landing check took 32 minutes 19 seconds | about 30 minutes | `.ci/run` |
+| line and branch coverage of the RTL | 98.1% of Verilator's points (920 of 938) over every unit and top-level test, `bz_score_hist.sv` 36 of 36, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
+| cover points of the test plan | 397 of 397 hit, none of the 397 points named in `doc/test_plan.rst` missing from the data, every bin and EXCLUDED counted, both sources, each exclusion and swap cause, saturation and each SECDED outcome of an update and a host read among them | every point hit | `make ci` (coverage-report) |
+| mutants killed | 73 of 74 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; the eight rows M75 to M82 over the histogram's lines (four control rows in the histogram and the register file, four datapath rows in the histogram and the decoder's error stage) all killed | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
+| `make ci` run time | 175 targets passed, 0 failed, in 47 minutes (2,797 s from the first target's start to the last one's end) from a clean clone with an empty HOME on a machine of 8 cores; other builds shared the machine for its first 25 minutes, so this is not an idle figure | about 30 minutes | `.ci/run` |
 | top-level tests on more seeds | 89 of the 330 runs of the 66 top-level tests on seeds 2 to 6 run, all passed: format_vectors, half_latency and link_change among the 17 tests run on all five seeds, half_training on three; the other 241 runs were not run on this revision (`doc/known_issues.rst`). On the dead-channel mask revision all 57 tests passed on each seed | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
 | triplicated bits kept as three flops | all 4,750 bits of 524 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the histogram's nine registers (138 bits) among them | every bit | `make synth` |
 | synthesized size | 1,135,960 cells of which 21 are SRAM macros, 16.74 mm2 of standard cells; the histogram 18,010 cells alone (`SYNTH_TOP=bz_score_hist`); 21 minutes and 5.2 GB on a machine shared with other builds | | `make synth` |
