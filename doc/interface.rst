@@ -893,7 +893,7 @@ A swap may fall between two reads of one histogram. The host therefore reads HIS
 then the bins, EXCLUDED and the latched values it needs, then HIST_SEQ again, and
 keeps the values only when both HIST_SEQ reads agree. HIST_SEQ lies at 0x6F, just below
 HIST_BIN0, so one auto-incrementing read from 0x6F returns HIST_SEQ and the whole bank.
-At 1 Mbit/s the 134 bytes of such a read take about 1.2 ms.
+At 1 Mbit/s such a read, the address byte and 133 data bytes, takes about 1.2 ms.
 
 Histogram errors
 ~~~~~~~~~~~~~~~~

@@ -245,3 +245,14 @@ Design weaknesses
        request a cycle earlier. The testbench knows the cycle of a register write only
        within the I2C transfer and resolves the swap's slot from HIST_LAST_CROSSING,
        which it checks to be one of the possible slots.
+   * - Cycle of a register write not specified
+     - The specification does not give the cycle in which the register file takes a
+       write relative to the I2C bus, so the testbench keeps every slot boundary from
+       the last data bit to 32 cycles after the transfer as a candidate for a host swap
+       or a HIST_SETUP change and resolves it from the next read of HIST_SEQ and the
+       latched values. Only one such command may be unresolved at a time, and the
+       crossing numbers must differ across the window.
+   * - Little watchdog margin in ``top-sustained``
+     - With the counters 22 to 24 read only on request, ``top-sustained`` ends at cycle
+       58,835 against its own 60,000-cycle watchdog.
+
