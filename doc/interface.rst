@@ -64,7 +64,7 @@ Lock
 After reset the block waits for the first cycle with ``fe_valid_i`` and
 ``fe_first_i`` both high. That cycle is phase 0 of slot 0, and from then on the
 phase advances by one every cycle, modulo 4, whatever the inputs do. The grid never
-realigns except through a hard reset. Word q of a frame is expected in phase q.
+realigns except through a hard reset or a grid recovery (`Grid recovery`_). Word q of a frame is expected in phase q.
 Before lock no slot exists: nothing is written to the latency buffer, the trigger
 link is idle and fast commands are discarded.
 
@@ -122,7 +122,7 @@ The framer takes the anomaly bits in cycle 30 as before, so the latency is the s
 in every ANOMALY_MODE.
 
 ``trig_valid_o`` rises in cycle 32 of slot 0 and stays high until the next hard
-reset. ``trig_first_o`` is high with word 0 of every frame.
+reset or grid recovery (`Grid recovery`_). ``trig_first_o`` is high with word 0 of every frame.
 
 Fast commands
 -------------
@@ -760,7 +760,9 @@ Bits   Header
 31:28  record type: 4'hA data, 4'hC no data, 4'hE empty (dropped accept)
 27     raw suspect
 26     the slot had no frame (framing error), raw values undefined
-25:24  zero
+25     the slot's crossing and period numbers were unsynchronized (`Grid
+       recovery`_)
+24     zero
 23:0   event number
 =====  ===================================================================
 
@@ -919,6 +921,202 @@ The setting, the bank pointer, HIST_SEQ, the swap request, the latched values, t
 marks and the control of the update are triplicated, so a single upset in them is
 outvoted and counted in TMR_CORRECTED, and every value read stays the same.
 
+Watchdog
+--------
+
+Triplication corrects any single upset, but an upset of two copies of one register, a
+transient on a reset net or an upset of a memory macro can still leave a unit stuck or
+out of step, a single-event functional interrupt (SEFI). The block detects such a state
+itself and recovers without the host. Five monitors each watch one condition against a
+fixed bound that normal operation never reaches. When a bound is reached, the units
+that the condition involves are reset for four cycles, so that a stuck scrubber or
+readout never interrupts the trigger path.
+
+Monitors
+~~~~~~~~
+
+=======  ===  ====================================================  ==========  ==========
+Monitor  Bit  Condition                                             Bound       Recovery
+=======  ===  ====================================================  ==========  ==========
+FRAME    0    trigger word 0 out of place, or a frame at the ports  one         grid
+              sent as an idle frame                                 occurrence
+LOCK     1    a slot with a framing error in which ``fe_valid_i``   64 slots    grid
+              is high in at least one cycle
+SCRUB    2    an enabled weight store completes no sweep round      5,120       that store
+                                                                    cycles
+READOUT  3    a derandomizer entry is in use and ``ro_valid_o`` is  1,024       readout
+              low                                                   cycles
+I2C      4    ``sda_oe_o`` is high                                  2^21        I2C target
+                                                                    cycles
+=======  ===  ====================================================  ==========  ==========
+
+The watchdog keeps its own record of the grid. It locks in the same cycle as the
+timing unit (`Lock`_) and counts phases from it, so the FRAME monitor never relies on
+the state that it checks. From cycle 32 of slot 0 on, ``trig_first_o`` must be high in
+the phase of word 3 of every slot and low in the other three phases. A cycle that
+breaks this rule trips FRAME. FRAME also trips in cycle 34 of a slot that carried a
+frame at the ports (`Lock`_) but whose request reached the trigger framer marked as a
+slot without a frame. A training frame in place of a data frame is not an idle frame.
+
+LOCK counts consecutive slots. A slot that carries a frame, or in which ``fe_valid_i``
+stays low in all four cycles, clears the count.
+
+The encoder's store is always enabled. The decoder's store is enabled while the
+decoder is enabled (`Decoder enable`_). A round of a store's sweep takes at most
+2,560 cycles, also while loads, readbacks and priority scrubs take the SRAM port, so
+the SCRUB bound is twice the longest round.
+
+An entry is in use as defined in `Occupancy and drops`_. A cycle with ``ro_valid_o``
+high never counts for READOUT, whatever ``ro_ready_i`` does, so a stalled link never
+trips it and a receiver that raises ``ro_ready_i`` only after it sees ``ro_valid_o``
+does not hide a stuck readout.
+
+The I2C bound is 32.8 ms, within the SMBus time-out range of 25 to 35 ms.
+
+A monitor counts the consecutive cycles (the slots for LOCK) in which its condition
+holds. The count is cleared in a cycle in which the condition does not hold, while
+the monitor's WATCHDOG bit is clear, and from the trip until the recovery that it
+requested has ended. FRAME and LOCK count only after the watchdog's lock, so after a
+grid recovery they start again from the next lock. A condition that persists trips
+again each time its bound is reached after a recovery.
+
+WATCHDOG
+~~~~~~~~
+
+WATCHDOG at 0x6E holds one enable bit per monitor in bits 4:0. It is a setting,
+written only in the configuration state, and its reset value 0x1F enables all five,
+because a SEFI can happen before the host has configured the block. Bits 6:5 show
+state and ignore writes.
+
+===  ==========  ===========================================================
+Bit  Name        Function
+===  ==========  ===========================================================
+0    FRAME       FRAME monitor enabled
+1    LOCK        LOCK monitor enabled
+2    SCRUB       SCRUB monitor enabled, for both stores
+3    READOUT     READOUT monitor enabled
+4    I2C         I2C monitor enabled
+5    TAG_UNSYNC  read only, the crossing and period numbers are not synchronized
+                 since a grid recovery (`Grid recovery`_)
+6    RESTORING   read only, a store is restoring after a store recovery
+                 (`Store recovery`_)
+7    0
+===  ==========  ===========================================================
+
+A monitor whose bit is clear never trips, and nothing is counted for it. A trip that
+is waiting for its recovery still takes place when the bit is cleared.
+
+Recoveries
+~~~~~~~~~~
+
+A trip in cycle t is the cycle in which the condition has held for the bound. The
+units of the scope are then held in reset in cycles t+2 to t+5, exactly four cycles,
+and leave reset at the clock edge that ends cycle t+5. The recoveries of the first
+three kinds (grid, store and readout) run one at a time. A trip that arrives while one
+of them is pending or running waits, and waiting trips start in the order grid,
+encoder store, decoder store, readout, each in the cycle after the previous recovery
+ends. The I2C recovery runs on its own.
+
+=========  ======================================================  ====================
+Recovery   Units reset                                             Counted in
+=========  ======================================================  ====================
+grid       phase counter and lock, fast-command decode, crossing   SEFI_RECOVERIES
+           and period counters, encoder and decoder control with
+           the side-band, trigger framer, latency-buffer write
+           side and read sequencer
+store      the store's sweep, priority queue, marks and SRAM port  SEFI_RECOVERIES
+readout    accept controller, derandomizer, serializer and the     SEFI_RECOVERIES
+           latency-buffer read sequencer
+I2C        the I2C target                                          I2C_TIMEOUTS
+=========  ======================================================  ====================
+
+A recovery is counted in its first reset cycle. The sticky flag of the monitor is set
+in the cycle of the trip (`Sticky flags`_). No recovery touches the register file
+(settings, the run or configuration state, the staging byte and the snapshot), the
+event counters and sticky flags, the score histogram, the golden SRAMs, the working
+parameter words or the watchdog itself, which only a hard reset resets. The datapath
+registers and memories that a hard reset leaves alone are also left alone by a
+recovery.
+
+Grid recovery
+~~~~~~~~~~~~~
+
+While the grid is in reset no slot exists. ``trig_valid_o`` and ``cal_pulse_o`` are
+low, a trigger frame being sent is cut off, and fast commands are counted in
+FC_PRELOCK and discarded, as before a lock. Frames in flight are lost: they are not
+sent, not written to the latency buffer and not counted in the histogram.
+
+After the reset the grid locks to the first cycle with ``fe_valid_i`` and
+``fe_first_i`` both high, as after a hard reset. Slots are numbered from 0 again, with
+crossing 0 and period 0, and ``trig_valid_o`` rises in cycle 32 of slot 0. The framer
+sends the training sequence from slot 0 on, as for a link reset acting at slot 0
+(`Training`_). These frames count in TRAINING_FRAMES and not in LINK_RESETS. Every
+later frame leaves at the fixed latency.
+
+The crossing and period numbers that restart at 0 no longer match the rest of the
+detector, so a grid recovery sets TAG_UNSYNC. Every slot from slot 0 after the relock
+up to the slot at which the later of a crossing-counter reset and a period reset acts
+is unsynchronized. Its data frame has the suspect bit set and counts in
+SUSPECT_FRAMES, and its data record has header bit 25 set. The slot at which the later
+reset acts carries synchronized numbers and is not flagged, and TAG_UNSYNC clears at
+that slot. A grid recovery while TAG_UNSYNC is set starts the wait for both resets
+again. A hard reset clears TAG_UNSYNC.
+
+The readout keeps running. Records held in the derandomizer are sent, and a copy from
+the latency buffer that the recovery cuts off completes its entry as a no-data record
+with the entry's own event number. An accept acting at slot s after the relock, with
+s < L, gets a no-data record (`Accepts`_), so no slot written before the recovery is
+ever read out. The histogram counts nothing until frames reach the framer again, and
+a swap request waits for the first slot boundary after the relock.
+
+Store recovery
+~~~~~~~~~~~~~~
+
+A store recovery restarts the sweep of that store from word 0. Pending priority
+scrubs and write-backs are lost, and their words are found again by parity at use or
+by the sweep within one round. The golden SRAM and the working copy keep their
+contents, and the trigger path runs on in either state.
+
+The recovery sets the store's restoring state, which is cleared when its sweep
+completes a full round. The run state is entered only when no enabled store is
+restoring, in addition to the rules of `States`_, so a load whose priority scrub was
+lost in the configuration state reaches the working copy before any frame reads it.
+STATUS bit 2 shows the run request pending meanwhile. A store that is restoring while
+the run state is in force leaves it in force.
+
+The register file passes a load or readback to a store as a request that is held
+until the store takes it. A load that meets a store recovery waits and is written
+after it, and a load never meets the recovery after it has been taken, because the
+store writes the golden SRAM in the cycle in which it takes the load. A readback taken
+before the recovery whose data has not returned gets none. PARAM_STATUS bit 1 then
+stays clear until the next readback completes.
+
+Readout recovery
+~~~~~~~~~~~~~~~~
+
+A readout recovery loses the records that the readout owes: the records of entries in
+use, their drop counts, and the records of accepts that act during the four reset
+cycles. The readout keeps, outside the recovery, the event number and the count of
+records owed, which is the number of accepts that took an entry or counted a drop on
+one, less the number of records whose trailer has been transferred. When the reset
+ends, LOST_RECORDS grows by the count of records owed, one per cycle from the cycle
+after the reset on, and each of these events also sets the LOST flag. Accepts keep
+their event numbers, so the first record after a recovery shows the gap.
+
+``ro_valid_o`` is low during the reset cycles. A record being sent is cut off without
+its trailer, and the next record starts with ``ro_first_o``, so the receiver
+resynchronizes on the next header. The rule that ``ro_valid_o`` stays high with the
+same word until it is transferred does not hold across a readout recovery, as across
+a hard reset. Throttle is low while no entry is in use. A grid recovery never resets
+the readout.
+
+I2C recovery
+~~~~~~~~~~~~
+
+An I2C recovery resets the target's state machine, synchronizers and filter, so SDA is
+released. The transfer in progress is lost. Bytes already written stay written, and a
+staged low byte stays staged. The target answers the next START.
+
 Slow control
 ------------
 
@@ -953,7 +1151,7 @@ Register map
 ~~~~~~~~~~~~
 
 Settings (ANOMALY_MODE, LATENCY to PERIOD_LEN, DEC_DENSE_SHIFT, DEC_CONV_SHIFT,
-SHAPE, DEAD_MASK0 to DEAD_MASK7 and HIST_SETUP) can be written only in the
+SHAPE, DEAD_MASK0 to DEAD_MASK7, HIST_SETUP and WATCHDOG bits 4:0) can be written only in the
 configuration state. HIST_CTRL is a command, not a setting, and is taken in both
 states.
 A write in the run state is refused, counted in REFUSED_WRITES and sets the REFUSED flag. A LATENCY write outside
@@ -977,7 +1175,7 @@ bits ignored, is now refused for its LATENT_BITS of 7.
 Address  Name             Access  Reset    Contents
 =======  ===============  ======  =======  ==============================================
 0x00     ID               RO      0xB2     block identifier
-0x01     VERSION          RO      0x06     register map version
+0x01     VERSION          RO      0x07     register map version
 0x02     CTRL             RW      0x00     bit 0 RUN (request the run state when 1,
                                            return to configuration when 0); bit 1
                                            CLEAR, write 1 to clear all event counters,
@@ -993,7 +1191,7 @@ Address  Name             Access  Reset    Contents
 0x05     STICKY1          W1C     0x00     sticky flags 15:8
 0x06     ANOMALY_MODE     RW      0x00     bits 1:0 mode of anomaly bit 0, bits 3:2
                                            mode of anomaly bit 1
-0x07     STICKY2          W1C     0x00     sticky flags 20:16 in bits 4:0
+0x07     STICKY2          W1C     0x00     sticky flags 23:16
 0x08     LATENCY          RW      64       accept latency L in slots
 0x09     ACT_SHIFT        RW      8        bits 4:0
 0x0A     CONV_SHIFT       RW      8        bits 4:0
@@ -1029,10 +1227,16 @@ Address  Name             Access  Reset    Contents
 0x63     HIST_CTRL        WO      0x00     bit 0 SWAP, write 1 to swap the histogram
                                            banks at the next slot boundary, reads 0
 0x64     HIST_LAST_SETUP  RO      0x00     setting with which the frozen bank counted
+0x65     STICKY3          W1C     0x00     sticky flags 25:24 in bits 1:0
 0x66     HIST_LAST_CROSS  RO      0        12 bits, crossing number of the last swap's
                                            slot (HIST_LAST_CROSSING)
 0x68     HIST_LAST_PERIOD RO      0        16 bits, period number of the last swap's
                                            slot
+0x6A     counters         RO      0        counters 25 and 26 of 16 bits, counter i
+                                           at 0x6A+2(i-25)
+0x6E     WATCHDOG         RW      0x1F     bits 4:0 monitor enables, bit 5
+                                           TAG_UNSYNC, bit 6 RESTORING, bits 6:5 read
+                                           only (see `WATCHDOG`_)
 0x6F     HIST_SEQ         RO      0x00     number of swaps since reset, modulo 256
 0x70     HIST_BIN0 to     RO      0        32 bits each, bin i of the frozen bank at
          HIST_BIN31                        0x70+4i (see `Reading the histogram`_)
@@ -1118,6 +1322,9 @@ Index  Counter                 Counts
 23     HIST_UNCORRECTABLE      histogram words marked uncorrectable by an update
 24     HIST_PARITY_HITS        frames excluded for a parity hit in a histogram bin
                                register
+25     SEFI_RECOVERIES         grid, store and readout recoveries started by the
+                               watchdog
+26     I2C_TIMEOUTS            I2C target recoveries started by the watchdog
 =====  ======================  ===========================================================
 
 Counters 19 to 21 count only while the decoder is enabled. TMR_CORRECTED counts
@@ -1157,6 +1364,11 @@ Bit  Flag                     Set by
 18   HIST_CORRECTED           HIST_CORRECTED events
 19   HIST_UNCORRECTABLE       HIST_UNCORRECTABLE events
 20   HIST_PARITY              HIST_PARITY_HITS events
+21   WD_FRAME                 a trip of the FRAME monitor
+22   WD_LOCK                  a trip of the LOCK monitor
+23   WD_SCRUB                 a trip of the SCRUB monitor, either store
+24   WD_READOUT               a trip of the READOUT monitor
+25   WD_I2C                   a trip of the I2C monitor
 ===  =======================  ==========================================
 
 Errors
@@ -1215,6 +1427,14 @@ histogram word double error           marked by the next update, frame lost,
                                       EXCLUDED; bit 31 on a host read
 histogram bin register parity hit     frame in EXCLUDED, HIST_PARITY_HITS, HIST_PARITY;
                                       no suspect bit, PARITY_HITS unchanged
+trigger word 0 out of place, or a     grid recovery, SEFI_RECOVERIES, WD_FRAME
+frame sent as an idle frame
+64 slots of framing errors with       grid recovery, SEFI_RECOVERIES, WD_LOCK
+front-end words
+no sweep round in 5,120 cycles        recovery of that store, SEFI_RECOVERIES, WD_SCRUB
+entry in use and ``ro_valid_o`` low   readout recovery, SEFI_RECOVERIES, WD_READOUT,
+for 1,024 cycles                      owed records in LOST_RECORDS
+SDA held low for 2^21 cycles          I2C target recovery, I2C_TIMEOUTS, WD_I2C
 ====================================  =====================================================
 
 Where requests meet
@@ -1267,6 +1487,19 @@ host read of a histogram word and a swap         the word comes from the bank fr
 HIST_SETUP write and frames in flight            every frame in flight is suspect, so it is
                                                  counted in EXCLUDED of the bank active in its
                                                  cycle 30
+trips of two monitors                            one recovery at a time, in the order grid,
+                                                 encoder store, decoder store, readout; the
+                                                 I2C recovery runs on its own
+store recovery and a load                        the load waits until the store takes it
+store recovery and a run request                 the run state waits until no enabled store is
+                                                 restoring
+readout recovery and an accept                   the accept takes its event number and its
+                                                 record is counted in LOST_RECORDS
+grid recovery and a copy into an entry           the entry sends a no-data record
+grid recovery and a histogram read               the read is not disturbed, the banks, marks
+                                                 and HIST_SEQ keep their values
+grid recovery, crossing-counter reset and a      TAG_UNSYNC clears at the slot at which the
+period reset                                     later of the two resets acts
 ===============================================  =============================================
 
 Resets
@@ -1295,6 +1528,10 @@ their reset values, and the block is in the configuration state. Within one scru
 round the working copy holds the golden words again. SHAPE is back at the full
 link and six-bit latents, so a half-link module needs the set-up of
 `Set-up of a half-link module`_ again. The histogram starts as after a reset (`Banks and swaps`_).
+
+A hard reset also resets the watchdog, which no recovery does. WATCHDOG returns to
+0x1F with TAG_UNSYNC and RESTORING clear, so every monitor is enabled from the first
+cycle after the reset.
 
 Command resets
 ~~~~~~~~~~~~~~

@@ -170,8 +170,8 @@ package bz_pkg;
   localparam int unsigned LbHalfDataWidth = FeDataWidth / 2;
   localparam int unsigned LbHalfCodeWidth = 104;
   localparam int unsigned LbRowWidth = 2 * LbHalfCodeWidth;
-  localparam int unsigned MetaDataWidth = 17;
-  localparam int unsigned MetaCodeWidth = 23;
+  localparam int unsigned MetaDataWidth = 18;
+  localparam int unsigned MetaCodeWidth = 24;
   localparam int unsigned LatencyWidth = 8;
   localparam int unsigned LatencyMin = 32;
   localparam int unsigned LatencyMax = 250;
@@ -412,12 +412,42 @@ package bz_pkg;
   localparam int unsigned HistSetupWidth = $bits(bz_hist_setup_t);
   localparam bz_hist_setup_t HistSetupReset = '{snapshot: 1'b1, shift: '0, source: 1'b0};
 
+  // watchdog: monitors in WATCHDOG bit order, and the recovery scopes
+  typedef enum int unsigned {
+    MonFrame = 0,
+    MonLock = 1,
+    MonScrub = 2,
+    MonReadout = 3,
+    MonI2c = 4
+  } monitor_e;
+  localparam int unsigned NumMonitors = 5;
+  localparam logic [NumMonitors-1:0] WatchdogReset = '1;
+
+  typedef enum int unsigned {
+    ScopeGrid = 0,
+    ScopeStore = 1,
+    ScopeDecStore = 2,
+    ScopeReadout = 3,
+    ScopeI2c = 4
+  } scope_e;
+  localparam int unsigned NumScopes = 5;
+  localparam int unsigned NumStores = 2;
+
+  localparam int unsigned LockBoundSlots = 64;
+  localparam int unsigned ScrubBoundCycles = 2 * GoldenWords;
+  localparam int unsigned ReadoutBoundCycles = 1024;
+  localparam int unsigned I2cBoundCycles = 1 << 21;
+  localparam int unsigned RecoveryCycles = 4;
+  localparam int unsigned VerdictDelaySlots = 8;
+  // records owed by the readout: eight entries, each with its own record and 65,535 drops
+  localparam int unsigned OwedWidth = 20;
+
   // register map
   localparam int unsigned RegAddrWidth = 8;
   localparam int unsigned RegDataWidth = 8;
   localparam logic [3:0] I2cAddrBase = 4'b1001;
   localparam logic [7:0] IdValue = 8'hB2;
-  localparam logic [7:0] VersionValue = 8'h06;
+  localparam logic [7:0] VersionValue = 8'h07;
   localparam logic [7:0] RegId = 8'h00;
   localparam logic [7:0] RegVersion = 8'h01;
   localparam logic [7:0] RegCtrl = 8'h02;
@@ -451,8 +481,11 @@ package bz_pkg;
   localparam logic [7:0] RegHistSetup = 8'h62;
   localparam logic [7:0] RegHistCtrl = 8'h63;
   localparam logic [7:0] RegHistLastSetup = 8'h64;
+  localparam logic [7:0] RegSticky3 = 8'h65;
   localparam logic [7:0] RegHistLastCrossing = 8'h66;
   localparam logic [7:0] RegHistLastPeriod = 8'h68;
+  localparam logic [7:0] RegWdCounterBase = 8'h6A;
+  localparam logic [7:0] RegWatchdog = 8'h6E;
   localparam logic [7:0] RegHistSeq = 8'h6F;
   localparam logic [7:0] RegHistBin = 8'h70;
   localparam logic [7:0] RegHistExcluded = RegHistBin + 8'(4 * HistBins);
@@ -498,15 +531,24 @@ package bz_pkg;
     CntDecParityHits = 21,
     CntHistCorrected = 22,
     CntHistUncorrectable = 23,
-    CntHistParityHits = 24
+    CntHistParityHits = 24,
+    CntSefiRecoveries = 25,
+    CntI2cTimeouts = 26
   } counter_e;
-  localparam int unsigned NumCounters = 25;
-  // counters from this index on lie at RegHistCounterBase
+  localparam int unsigned NumCounters = 27;
+  // counters 22 to 24 lie at RegHistCounterBase, 25 and 26 at RegWdCounterBase
   localparam int unsigned FirstHistCounter = CntHistCorrected;
+  localparam int unsigned FirstWdCounter = CntSefiRecoveries;
   localparam int unsigned CounterWidth = 16;
 
   // one bit per counted source, ORed across units; latency_refused only sets its flag
   typedef struct packed {
+    logic wd_readout;
+    logic wd_scrub;
+    logic wd_lock;
+    logic wd_frame;
+    logic i2c_timeout;
+    logic sefi_recovery;
     logic hist_parity_hit;
     logic hist_uncorrectable;
     logic hist_corrected;
@@ -558,9 +600,14 @@ package bz_pkg;
     StickyShapeRefused = 17,
     StickyHistCorrected = 18,
     StickyHistUncorrectable = 19,
-    StickyHistParity = 20
+    StickyHistParity = 20,
+    StickyWdFrame = 21,
+    StickyWdLock = 22,
+    StickyWdScrub = 23,
+    StickyWdReadout = 24,
+    StickyWdI2c = 25
   } sticky_e;
-  localparam int unsigned NumSticky = 21;
+  localparam int unsigned NumSticky = 26;
 
   // the one configuration struct, driven by the register file
   typedef struct packed {
@@ -579,6 +626,7 @@ package bz_pkg;
     bz_shape_t shape;
     logic [NumChannels-1:0] dead_mask;
     bz_hist_setup_t hist_setup;
+    logic [NumMonitors-1:0] watchdog;
   } bz_cfg_t;
 
   // the decoder runs when any anomaly bit uses the reconstruction error
@@ -622,6 +670,8 @@ package bz_pkg;
     logic link_reset;
     logic cal_pulse;
     logic snapshot;
+    logic crossing_reset;
+    logic period_reset;
   } bz_cmd_t;
 
   // parameter broadcast write and parity reports
@@ -669,10 +719,14 @@ package bz_pkg;
     logic swept;
     logic bad_valid;
     logic [ParamAddrWidth-1:0] bad_addr;
+    logic ready;
+    logic round;
   } bz_ws_status_t;
 
   // capture to latency buffer
+  // unsync is the most significant bit, so a word with it clear keeps the old check bits
   typedef struct packed {
+    logic unsync;
     logic [CrossingWidth-1:0] crossing;
     logic [PeriodLowWidth-1:0] period_low;
     logic empty;
@@ -705,6 +759,21 @@ package bz_pkg;
     logic meta_valid;
     logic [MetaCodeWidth-1:0] meta;
   } bz_lb_rd_rsp_t;
+
+  // capture's framing verdict, one cycle per slot after lock
+  typedef struct packed {
+    logic valid;
+    logic present;
+  } bz_verdict_t;
+
+  // watchdog to the units: training after a relock, the slot's unsynchronized numbers
+  // (valid with slot crossing), TAG_UNSYNC and the restoring stores
+  typedef struct packed {
+    logic train;
+    logic tag_unsync;
+    logic unsync;
+    logic [NumStores-1:0] restoring;
+  } bz_wd_status_t;
 
   // encoder result to trigger framer
   typedef struct packed {
