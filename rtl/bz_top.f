@@ -35,4 +35,6 @@ rtl/slowctrl/bz_i2c_target.sv
 rtl/slowctrl/bz_regfile.sv
 rtl/slowctrl/bz_seu_mgr.sv
 rtl/hist/bz_score_hist.sv
+rtl/watchdog/bz_wd_monitor.sv
+rtl/watchdog/bz_watchdog.sv
 rtl/top/bz_top.sv
