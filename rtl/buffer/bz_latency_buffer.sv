@@ -8,6 +8,8 @@ module bz_latency_buffer
 ) (
     input  logic              clk_i,
     input  logic        [2:0] rst_ni,
+    input  logic        [2:0] grid_rst_ni,
+    input  logic        [2:0] read_rst_ni,
     // the shared slot struct is wider than needed here, only the phase is read
     /* verilator lint_off UNUSEDSIGNAL */
     input  bz_slot_t          slot_i,
@@ -38,12 +40,23 @@ module bz_latency_buffer
     logic meta_valid;
   } response_t;
 
+  typedef struct packed {
+    logic flight;
+    logic pending;
+  } cut_t;
+
   sequencer_t sequencer_q;
   sequencer_t sequencer_d;
   response_t response_q;
   response_t response_d;
   logic sequencer_mismatch;
   logic response_mismatch;
+  cut_t cut_q;
+  cut_t cut_d;
+  logic cut_mismatch;
+  logic grid_running;
+  logic read_running;
+  logic copy_end;
   logic [Slices-1:0] select_mismatch;
   logic [Slices-1:0][SliceWidth-1:0] response_data;
 
@@ -122,7 +135,7 @@ module bz_latency_buffer
       .ResetValue('0)
   ) u_sequencer (
       .clk_i,
-      .rst_ni,
+      .rst_ni    (read_rst_ni),
       .en_i      (1'b1),
       .d_i       (sequencer_d),
       .q_o       (sequencer_q),
@@ -139,11 +152,44 @@ module bz_latency_buffer
       .ResetValue('0)
   ) u_response (
       .clk_i,
-      .rst_ni,
+      .rst_ni    (read_rst_ni),
       .en_i      (1'b1),
       .d_i       (response_d),
       .q_o       (response_q),
       .mismatch_o(response_mismatch)
+  );
+
+  // A grid recovery stops the read sequencer but not the readout, so a copy requested and not
+  // fully answered when the grid reset starts is reported in the first cycle after it, from
+  // flags that only a hard reset clears. A readout recovery resets the readout itself and gets
+  // no report, also one that follows the grid's at once. The write side keeps no state here.
+  bz_rst_vote u_grid_vote (
+      .rst_ni(grid_rst_ni),
+      .rst_no(grid_running)
+  );
+
+  bz_rst_vote u_read_vote (
+      .rst_ni(read_rst_ni),
+      .rst_no(read_running)
+  );
+
+  assign copy_end = response_q.valid && !sequencer_q.active;
+
+  always_comb begin
+    cut_d.flight  = read_running && (rd_req_i.valid || (cut_q.flight && !copy_end));
+    cut_d.pending = !grid_running && (cut_q.pending || cut_q.flight || rd_req_i.valid);
+  end
+
+  bz_tmr_reg #(
+      .T(cut_t),
+      .ResetValue('0)
+  ) u_cut (
+      .clk_i,
+      .rst_ni,
+      .en_i      (1'b1),
+      .d_i       (cut_d),
+      .q_o       (cut_q),
+      .mismatch_o(cut_mismatch)
   );
 
   // data banks
@@ -190,7 +236,7 @@ module bz_latency_buffer
         .ResetValue('0)
     ) u_select (
         .clk_i,
-        .rst_ni,
+        .rst_ni    (read_rst_ni),
         .en_i      (1'b1),
         .d_i       (read_bank),
         .q_o       (select),
@@ -207,16 +253,23 @@ module bz_latency_buffer
     rd_rsp_o.data = response_data;
     rd_rsp_o.meta_valid = response_q.meta_valid;
     rd_rsp_o.meta = meta_rdata;
+    rd_rsp_o.cut = cut_q.pending && grid_running && read_running;
   end
 
   always_comb begin
     events_o = '0;
-    events_o.tmr_mismatch = sequencer_mismatch || response_mismatch || |select_mismatch;
+    events_o.tmr_mismatch = sequencer_mismatch || response_mismatch || |select_mismatch ||
+        cut_mismatch;
   end
 
 `ifndef SYNTHESIS
+  localparam int unsigned SinceWidth = 3;
+  localparam logic [SinceWidth-1:0] CopyCycles = SinceWidth'(ReadCycles);
+
   logic [Banks-1:0] read_mask_q;
   logic reset_n;
+  logic [SinceWidth-1:0] since_request_q;
+  logic cut_owed_q;
 
   // shadow state follows the voted reset, so one false reset copy does not clear it
   bz_rst_vote u_assert_rst (
@@ -225,37 +278,78 @@ module bz_latency_buffer
   );
 
   always_ff @(posedge clk_i) begin
-    if (!reset_n) begin
+    if (!read_running) begin
       read_mask_q <= '0;
     end else if (read_active) begin
       read_mask_q <= (sequencer_q.active ? read_mask_q : '0) | (Banks'(1) << read_bank);
     end
   end
 
+  // Cycles since the last request, counted on through a grid recovery and ended by a readout
+  // recovery. A copy is owed a cut when the grid reset starts before its last response, in
+  // cycle 4 after the request.
+  always_ff @(posedge clk_i) begin
+    if (!reset_n) begin
+      since_request_q <= CopyCycles;
+      cut_owed_q <= 1'b0;
+    end else begin
+      if (!read_running && grid_running) since_request_q <= CopyCycles;
+      else if (rd_req_i.valid) since_request_q <= '0;
+      else if (since_request_q != CopyCycles) since_request_q <= since_request_q + 1'b1;
+      if (!grid_running && (rd_req_i.valid || since_request_q < CopyCycles)) begin
+        cut_owed_q <= 1'b1;
+      end else if (grid_running) begin
+        cut_owed_q <= 1'b0;
+      end
+    end
+  end
+
   // requests come no closer than one slot apart
   a_request_spacing :
-  assert property (@(posedge clk_i) disable iff (!reset_n) rd_req_i.valid |-> !sequencer_q.active);
+  assert property (@(posedge clk_i) disable iff (!read_running) rd_req_i.valid |-> !sequencer_q.active);
+
+  // the sequencer reads only while the write banks step, which they do from the lock on
+  a_request_locked :
+  assert property (@(posedge clk_i) disable iff (!grid_running) rd_req_i.valid |-> slot_i.locked);
 
   // the capture writes the bank of the current phase
   a_write_bank :
-  assert property (@(posedge clk_i) disable iff (!reset_n)
+  assert property (@(posedge clk_i) disable iff (!grid_running)
                    lb_wr_i.valid |-> lb_wr_i.quarter == slot_i.phase);
 
   // four reads cover every quarter once
   a_quarters_once :
-  assert property (@(posedge clk_i) disable iff (!reset_n)
+  assert property (@(posedge clk_i) disable iff (!read_running)
                    sequencer_q.active && sequencer_q.remaining == '0 |->
                    (read_mask_q | (Banks'(1) << read_bank)) == '1);
 
   a_quarter_unread :
-  assert property (@(posedge clk_i) disable iff (!reset_n)
+  assert property (@(posedge clk_i) disable iff (!read_running)
                    sequencer_q.active |-> !read_mask_q[read_bank]);
 
   // the metadata word is read within the four cycles
   a_meta_read :
-  assert property (@(posedge clk_i) disable iff (!reset_n)
+  assert property (@(posedge clk_i) disable iff (!read_running)
                    sequencer_q.active && sequencer_q.remaining == '0 |->
                    !sequencer_q.meta_pending || meta_read);
+
+  // a cut comes alone, in the first cycle after a grid reset, exactly when a copy was owed
+  // verilog_format: off
+  a_cut_after_grid_reset :
+  assert property (@(posedge clk_i) disable iff (!reset_n)
+                   rd_rsp_o.cut |-> $rose(grid_running) && read_running);
+
+  a_cut_owed :
+  assert property (@(posedge clk_i) disable iff (!reset_n)
+                   $rose(grid_running) |-> rd_rsp_o.cut == (cut_owed_q && read_running));
+  // verilog_format: on
+
+  a_cut_alone :
+  assert property (@(posedge clk_i) disable iff (!reset_n)
+                   rd_rsp_o.cut |-> !rd_rsp_o.valid && !rd_rsp_o.meta_valid);
+
+  cov_cut :
+  cover property (@(posedge clk_i) disable iff (!reset_n) rd_rsp_o.cut);
 `endif
 
 endmodule

@@ -758,6 +758,7 @@ package bz_pkg;
     logic [LbRowWidth-1:0] data;
     logic meta_valid;
     logic [MetaCodeWidth-1:0] meta;
+    logic cut;
   } bz_lb_rd_rsp_t;
 
   // capture's framing verdict, one cycle per slot after lock

@@ -7,6 +7,7 @@ module bz_capture
     input  logic                                            fe_first_i,
     input  logic           [ FeDataWidth-1:0]               fe_data_i,
     input  bz_slot_t                                        slot_i,
+    input  logic                                            tag_unsync_i,
     // the histogram setting is not used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  bz_cfg_t                                         cfg_i,
@@ -476,6 +477,7 @@ module bz_capture
   always_comb begin
     meta_first_d = '0;
     meta_first_d.row = slot_i.index;
+    meta_first_d.meta.unsync = tag_unsync_i;
     meta_first_d.meta.crossing = slot_i.crossing;
     meta_first_d.meta.period_low = slot_i.period[PeriodLowWidth-1:0];
     meta_first_d.meta.empty = !frame_ok;
@@ -687,6 +689,14 @@ module bz_capture
   a_framing_once :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
                    framing_ok_o |-> framing_valid_o);
+
+  // the unsynchronized flag is the one taken with the slot's crossing number in cycle 1
+  localparam int unsigned MetaFromCrossing = 7;
+
+  a_meta_unsync :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+                   lb_meta_wr_o.valid
+                   |-> lb_meta_wr_o.meta.unsync == $past(tag_unsync_i, MetaFromCrossing));
   // verilog_format: on
 `endif
 

@@ -11,11 +11,16 @@ module bz_encoder
     input  logic            [FeDataWidth-1:0] fe_data_i,
     input  bz_slot_t                          slot_i,
     input  bz_cfg_t                           cfg_i,
+    // only the slot's unsynchronized flag is taken from the watchdog
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bz_wd_status_t                     wd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  bz_param_wr_t                      param_wr_i,
     output bz_param_hit_t                     param_hit_o,
     output bz_lb_wr_t                         lb_wr_o,
     output bz_lb_meta_wr_t                    lb_meta_wr_o,
     output bz_trig_req_t                      trig_req_o,
+    output bz_verdict_t                       verdict_o,
     output bz_dec_latents_t                   dec_latents_o,
     output bz_dec_act_t                       dec_act_o,
     // err is the histogram's, the encoder takes valid, recon and suspect
@@ -112,6 +117,7 @@ module bz_encoder
       .fe_first_i     (fe_first_i),
       .fe_data_i      (fe_data_i),
       .slot_i         (slot_i),
+      .tag_unsync_i   (wd_i.tag_unsync),
       .cfg_i          (cfg_i),
       .param_wr_i     (param_wr_i),
       .param_hit_o    (capture_hit),
@@ -127,6 +133,25 @@ module bz_encoder
       .lb_wr_o        (lb_wr_o),
       .lb_meta_wr_o   (lb_meta_wr_o),
       .events_o       (capture_events)
+  );
+
+  // Framing verdict for the watchdog, registered apart from the side-band so that an upset
+  // side-band present bit and the verdict cannot fail together.
+  bz_verdict_t verdict_d;
+  logic verdict_mismatch;
+
+  assign verdict_d = '{valid: framing_valid, present: framing_ok};
+
+  bz_tmr_reg #(
+      .T         (bz_verdict_t),
+      .ResetValue('0)
+  ) u_verdict (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (verdict_d),
+      .q_o       (verdict_o),
+      .mismatch_o(verdict_mismatch)
   );
 
   // convolution
@@ -414,7 +439,7 @@ module bz_encoder
           exists: slot_i.locked,
           present: 1'b0,
           tag: slot_i.crossing[TagWidth-1:0],
-          suspect: 1'b0
+          suspect: wd_i.tag_unsync
       };
       for (int i = EntryFirst + 1; i <= SlotEntries; i++) records_d[i] = records_updated[i-1];
     end
@@ -479,7 +504,7 @@ module bz_encoder
         pair_hit || (request && (request_error || anomaly_error));
     events_o.tmr_mismatch = events_o.tmr_mismatch || esum_pointer_mismatch ||
         align_pointer_mismatch || run_count_mismatch || records_mismatch || hit_mismatch ||
-        phase_mismatch;
+        phase_mismatch || verdict_mismatch;
   end
 
 `ifndef SYNTHESIS
@@ -560,6 +585,26 @@ module bz_encoder
   a_anomaly_loaded_before_request :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
       request |-> $past(anomaly_step) && $past(response_step, 2));
+
+  // one framing verdict per slot, in cycle 2
+  a_verdict_phase :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      verdict_o.valid |-> slot_i.locked && slot_i.phase == PhaseWidth'(1));
+
+  a_verdict_every_slot :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      verdict_o.valid |=> !verdict_o.valid ##1 !verdict_o.valid ##1 !verdict_o.valid ##1
+      verdict_o.valid);
+
+  // a slot taken with its numbers unsynchronized leaves suspect
+  localparam int unsigned EntryToRequest = 30;
+
+  /* verilator lint_off TICKCOUNT */
+  a_unsync_suspect :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      request && $past(phase_q == PhaseLast && wd_i.tag_unsync, EntryToRequest)
+      |-> trig_req_o.suspect);
+  /* verilator lint_on TICKCOUNT */
 `endif
 
 endmodule

@@ -11,6 +11,7 @@ module bz_trig_framer
     input  cmd_t                       cmd_i,
     input  bz_cfg_t                    cfg_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                       train_i,
     input  trig_req_t                  trig_req_i,
     input  logic                       throttle_i,
     output logic                       trig_valid_o,
@@ -137,8 +138,9 @@ module bz_trig_framer
     return packed_field;
   endfunction
 
-  // link resets in flight, one tap per cycle
-  assign pending_d = {pending_q[PendingWidth-2:0], cmd_i.link_reset};
+  // link resets in flight, one tap per cycle, with the training after a relock taken as a link
+  // reset at slot 0
+  assign pending_d = {pending_q[PendingWidth-2:0], cmd_i.link_reset || train_i};
 
   bz_tmr_reg #(
       .T(logic [PendingWidth-1:0]),
@@ -427,6 +429,11 @@ module bz_trig_framer
   a_link_reset_tap :
   assert property (@(posedge clk_i) disable iff (!assert_rst_n)
       restart |=> trig_req_i.valid);
+
+  // training after a relock comes once, before the first request and with no link reset
+  a_train_first :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      train_i |-> !link_q.loaded && pending_q == '0 && !cmd_i.link_reset);
 
   // link words
   a_valid_stays :

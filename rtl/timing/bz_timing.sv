@@ -6,6 +6,7 @@ module bz_timing
 ) (
     input  logic                           clk_i,
     input  logic       [              2:0] rst_ni,
+    input  logic       [              2:0] grid_rst_ni,
     input  logic                           fe_valid_i,
     input  logic                           fe_first_i,
     input  logic                           fc_valid_i,
@@ -55,8 +56,6 @@ module bz_timing
     logic fc_unassigned;
     logic fc_replaced;
     logic fc_prelock;
-    logic link_reset;
-    logic accept;
   } timing_events_t;
 
   grid_t grid_d;
@@ -75,6 +74,7 @@ module bz_timing
   timing_events_t events_q;
   logic [NumTmr-1:0] mismatch;
 
+  logic grid_running;
   logic lock_now;
   logic in_slot;
   logic slot_start;
@@ -87,9 +87,16 @@ module bz_timing
   logic period_reset;
   logic wrap;
 
+  // The grid takes no lock while a recovery holds it in reset, so a byte in those cycles
+  // counts as before lock. The voted reset lines are flop outputs and safe to read as data.
+  bz_rst_vote u_grid_vote (
+      .rst_ni(grid_rst_ni),
+      .rst_no(grid_running)
+  );
+
   // lock and phase
   assign lock_now = !grid_q.locked && fe_valid_i && fe_first_i;
-  assign in_slot = grid_q.locked || lock_now;
+  assign in_slot = grid_q.locked || (lock_now && grid_running);
   assign slot_start = grid_q.locked && (grid_q.phase == '0);
   assign slot_end = grid_q.locked && (grid_q.phase == LastPhase);
 
@@ -101,7 +108,7 @@ module bz_timing
       .ResetValue('0)
   ) u_grid (
       .clk_i,
-      .rst_ni,
+      .rst_ni    (grid_rst_ni),
       .en_i      (in_slot),
       .d_i       (grid_d),
       .q_o       (grid_q),
@@ -118,7 +125,7 @@ module bz_timing
       .ResetValue('0)
   ) u_held (
       .clk_i,
-      .rst_ni,
+      .rst_ni    (grid_rst_ni),
       .en_i      (slot_end || (in_slot && fc_valid_i)),
       .d_i       (held_d),
       .q_o       (held_q),
@@ -133,7 +140,7 @@ module bz_timing
       .ResetValue('0)
   ) u_last (
       .clk_i,
-      .rst_ni,
+      .rst_ni    (grid_rst_ni),
       .en_i      (slot_end),
       .d_i       (last_d),
       .q_o       (last_q),
@@ -158,6 +165,8 @@ module bz_timing
     cmd_d.link_reset = command && (code == FcLinkReset);
     cmd_d.cal_pulse = command && (code == FcCalPulse);
     cmd_d.snapshot = command && (code == FcSnapshot);
+    cmd_d.crossing_reset = crossing_reset;
+    cmd_d.period_reset = period_reset;
   end
 
   bz_tmr_reg #(
@@ -165,7 +174,7 @@ module bz_timing
       .ResetValue('0)
   ) u_cmd (
       .clk_i,
-      .rst_ni,
+      .rst_ni    (grid_rst_ni),
       .en_i      (1'b1),
       .d_i       (cmd_d),
       .q_o       (cmd_q),
@@ -196,7 +205,7 @@ module bz_timing
       .ResetValue('0)
   ) u_numbers (
       .clk_i,
-      .rst_ni,
+      .rst_ni    (grid_rst_ni),
       .en_i      (slot_start || lock_now),
       .d_i       (numbers_d),
       .q_o       (numbers_q),
@@ -225,9 +234,9 @@ module bz_timing
   assign events_d.fc_unassigned = command && (code > CodeWidth'(FcSnapshot));
   assign events_d.fc_replaced = in_slot && fc_valid_i && held_q.valid;
   assign events_d.fc_prelock = !in_slot && fc_valid_i;
-  assign events_d.link_reset = cmd_d.link_reset;
-  assign events_d.accept = cmd_d.accept;
 
+  // The events stay out of a grid recovery, so the bytes of its reset cycles count as before
+  // lock and the events of the cycle before it are not lost.
   bz_tmr_reg #(
       .T(timing_events_t),
       .ResetValue('0)
@@ -264,8 +273,9 @@ module bz_timing
     events_o.fc_unassigned = events_q.fc_unassigned;
     events_o.fc_replaced = events_q.fc_replaced;
     events_o.fc_prelock = events_q.fc_prelock;
-    events_o.link_reset = events_q.link_reset;
-    events_o.accept = events_q.accept;
+    // counted with the pulse itself, so a recovery that drops a command drops its count too
+    events_o.link_reset = cmd_q.link_reset;
+    events_o.accept = cmd_q.accept;
     events_o.tmr_mismatch = |mismatch;
   end
 
@@ -282,53 +292,72 @@ module bz_timing
 
   // grid
   a_locked_stays :
-  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+  assert property (@(posedge clk_i) disable iff (!grid_running)
       grid_q.locked |=> grid_q.locked);
 
   a_lock_in_phase_1 :
-  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+  assert property (@(posedge clk_i) disable iff (!grid_running)
       $rose(grid_q.locked) |-> grid_q.phase == PhaseWidth'(1));
 
   a_phase_step :
-  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+  assert property (@(posedge clk_i) disable iff (!grid_running)
       grid_q.locked |=> grid_q.phase == $past(grid_q.phase) + 1'b1);
 
   // slot numbers move only into phase 1
   a_numbers_hold :
-  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+  assert property (@(posedge clk_i) disable iff (!grid_running)
       grid_q.locked && $past(grid_q.locked) && grid_q.phase != PhaseWidth'(1)
       |-> $stable(numbers_q));
 
   a_index_step :
-  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+  assert property (@(posedge clk_i) disable iff (!grid_running)
       grid_q.locked && $past(grid_q.locked) && grid_q.phase == PhaseWidth'(1)
       |-> numbers_q.index == $past(numbers_q.index) + 1'b1);
 
   a_count_limit :
-  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+  assert property (@(posedge clk_i) disable iff (!grid_running)
       numbers_q.count <= CountLimit);
 
   a_crossing_step :
-  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+  assert property (@(posedge clk_i) disable iff (!grid_running)
       grid_q.locked && $past(grid_q.locked) && grid_q.phase == PhaseWidth'(1)
       |-> numbers_q.crossing == '0 || numbers_q.crossing == $past(numbers_q.crossing) + 1'b1);
 
   // command pulses
   a_cmd_phase :
-  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+  assert property (@(posedge clk_i) disable iff (!grid_running)
       (|cmd_q) |-> grid_q.locked && grid_q.phase == PhaseWidth'(1));
 
   a_cmd_onehot :
-  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+  assert property (@(posedge clk_i) disable iff (!grid_running)
       $onehot0(cmd_q));
 
   a_no_prelock_bytes :
-  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+  assert property (@(posedge clk_i) disable iff (!grid_running)
       !grid_q.locked |-> !held_q.valid && !last_q.valid);
 
   a_held_cleared :
-  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+  assert property (@(posedge clk_i) disable iff (!grid_running)
       slot_end |=> !held_q.valid);
+
+  // counter resets pulse with the numbers they set
+  a_crossing_reset_number :
+  assert property (@(posedge clk_i) disable iff (!grid_running)
+      cmd_q.crossing_reset |-> numbers_q.crossing == '0);
+
+  a_period_reset_number :
+  assert property (@(posedge clk_i) disable iff (!grid_running)
+      cmd_q.period_reset |-> numbers_q.period == '0);
+
+  // no lock and no byte taken while the grid is held in reset
+  a_no_lock_in_reset :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      !grid_running |-> !in_slot);
+
+  // the snapshot survives a grid recovery and moves only on its command
+  a_snapshot_held :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      !$past(cmd_q.snapshot) |-> $stable(snap_q));
 
   // verilog_format: on
 `endif

@@ -29,6 +29,7 @@ module tb_capture;
   logic fe_first;
   logic [FeDataWidth-1:0] fe_data;
   bz_slot_t slot;
+  logic tag_unsync;
   bz_cfg_t cfg;
   bz_param_wr_t param_wr;
   bz_param_hit_t param_hit;
@@ -53,6 +54,7 @@ module tb_capture;
       .fe_first_i     (fe_first),
       .fe_data_i      (fe_data),
       .slot_i         (slot),
+      .tag_unsync_i   (tag_unsync),
       .cfg_i          (cfg),
       .param_wr_i     (param_wr),
       .param_hit_o    (param_hit),
@@ -131,6 +133,7 @@ module tb_capture;
   int unsigned n_esum_full = 0;
   int unsigned n_framing_error = 0;
   int unsigned n_meta = 0;
+  int unsigned n_meta_unsync = 0;
   int unsigned n_raw_suspect_config = 0;
   int unsigned n_raw_suspect_parity = 0;
   int unsigned n_act_suspect_parity = 0;
@@ -257,6 +260,11 @@ module tb_capture;
 
   function automatic int unsigned crossing_of(input longint s);
     return int'((s * 37 + 5) % (1 << CrossingWidth));
+  endfunction
+
+  // the watchdog's flag of slot s, valid with its crossing number
+  function automatic bit unsync_of(input longint s);
+    return (s * 13 + 7) % 5 < 2;
   endfunction
 
   function automatic int unsigned period_of(input longint s);
@@ -459,6 +467,8 @@ module tb_capture;
       check(lb_meta_wr.meta.crossing == CrossingWidth'(crossing_of(s)), "metadata crossing");
       check(lb_meta_wr.meta.period_low == PeriodLowWidth'(period_of(s)), "metadata period");
       check(lb_meta_wr.meta.empty == !s_frame[si], "metadata empty flag");
+      check(lb_meta_wr.meta.unsync == unsync_of(s), "metadata unsynchronized flag");
+      if (lb_meta_wr.meta.unsync) n_meta_unsync++;
       if (any_in(base + 4 * s, 0)) begin
         check(lb_meta_wr.meta.raw_suspect, $sformatf("raw suspect in configuration, slot %0d", s));
         n_raw_suspect_config++;
@@ -539,9 +549,11 @@ module tb_capture;
       slot.count = (described > 256) ? SlotCountWidth'(256) : SlotCountWidth'(described);
       slot.crossing = CrossingWidth'(crossing_of(described));
       slot.period = PeriodWidth'(period_of(described));
+      tag_unsync = unsync_of(described);
     end else begin
       slot = bz_slot_t'({$urandom, $urandom});
       slot.locked = 1'b0;
+      tag_unsync = 1'($urandom);
     end
 
     i = cycle % History;
@@ -1056,6 +1068,8 @@ module tb_capture;
 
     // every directed case must have been checked
     check(n_value > 0 && n_buffer > 0 && n_esum > 0 && n_meta > 0, "value checks ran");
+    check(n_meta_unsync > 0 && n_meta_unsync < n_meta, $sformatf(
+          "%0d of %0d metadata words unsynchronized", n_meta_unsync, n_meta));
     check(n_saturated > 0 && n_pedestal_above > 0 && n_gain_zero > 0, "calibration corners");
     check(n_threshold_equal > 0 && n_suppressed > 0, "threshold corners");
     check(n_scale_zero > 0 && n_scale_full > 0 && n_act_saturated > 0, "scale corners");

@@ -4,6 +4,8 @@ module tb_encoder;
   import bz_pkg::*;
 
   localparam int unsigned RequestCycle = 30;
+  localparam int unsigned VerdictCycle = 2;
+  localparam int unsigned MetaCycle = 8;
   localparam int unsigned LatentsCycle = 13;
   localparam int unsigned ScoreCycle = 18;
   localparam int unsigned ActCycle = 5;
@@ -73,12 +75,14 @@ module tb_encoder;
   bz_slot_t slot = '0;
   bz_cfg_t cfg = '0;
   bz_param_wr_t param_wr = '0;
+  bz_wd_status_t wd = '0;
 
   // dut
   bz_param_hit_t param_hit;
   bz_lb_wr_t lb_wr;
   bz_lb_meta_wr_t lb_meta_wr;
   bz_trig_req_t trig_req;
+  bz_verdict_t verdict;
   bz_dec_latents_t dec_latents;
   bz_dec_act_t dec_act;
   bz_dec_rsp_t dec_rsp = '0;
@@ -93,11 +97,13 @@ module tb_encoder;
       .fe_data_i    (fe_data),
       .slot_i       (slot),
       .cfg_i        (cfg),
+      .wd_i         (wd),
       .param_wr_i   (param_wr),
       .param_hit_o  (param_hit),
       .lb_wr_o      (lb_wr),
       .lb_meta_wr_o (lb_meta_wr),
       .trig_req_o   (trig_req),
+      .verdict_o    (verdict),
       .dec_latents_o(dec_latents),
       .dec_act_o    (dec_act),
       .dec_rsp_i    (dec_rsp),
@@ -297,8 +303,15 @@ module tb_encoder;
     end
   endtask
 
-  // slot grid, as the timing unit drives it
+  // slot grid, as the timing unit drives it, with the watchdog's unsynchronized flag of the
+  // described slot valid in the same cycles as its crossing number
   int lock_cycle = -1;
+  int unsync_from = -1;
+  int unsync_to = -1;
+
+  function automatic bit unsync_slot(input int s);
+    return s >= unsync_from && s < unsync_to && s % 3 != 1;
+  endfunction
 
   always @(negedge clk) begin
     if (lock_cycle >= 0 && cycle > lock_cycle) begin
@@ -310,9 +323,16 @@ module tb_encoder;
       slot.count = (described > LbRows) ? SlotCountWidth'(LbRows) : SlotCountWidth'(described);
       slot.crossing = CrossingWidth'(described);
       slot.period = '0;
+      wd.tag_unsync = unsync_slot(described);
     end else begin
       slot = '0;
+      wd.tag_unsync = cycle[0];
     end
+    // The other watchdog fields are not the encoder's and move freely. They are hashed from
+    // the cycle, so that the draws of the other stimuli stay as they were.
+    wd.train = cycle[1];
+    wd.unsync = cycle[2];
+    wd.restoring = NumStores'(cycle >> 3);
   end
 
   // Decoder stand-in. Every latents word is answered 15 cycles later with recon bits and a
@@ -377,10 +397,57 @@ module tb_encoder;
     end
   end
 
+  // framing verdict in cycle 2 and metadata in cycle 8 of every slot after lock
+  bit present_of[int];
+  int unsigned verdicts = 0;
+  int unsigned verdicts_empty = 0;
+  int unsigned metas = 0;
+  int unsigned metas_unsync = 0;
+
+  function automatic bit was_present(input int s);
+    return present_of.exists(s) ? present_of[s] : 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n == 3'b111 && lock_cycle >= 0) begin
+      int at_verdict;
+      int at_meta;
+      at_verdict = int'(cycle) - lock_cycle - 3 - int'(VerdictCycle);
+      at_meta = int'(cycle) - lock_cycle - 3 - int'(MetaCycle);
+      if (at_verdict >= 0 && at_verdict % int'(WordsPerFrame) == 0) begin
+        int s;
+        s = at_verdict / int'(WordsPerFrame);
+        check(verdict.valid && verdict.present == was_present(s), $sformatf(
+              "slot %0d verdict %p, present %0b", s, verdict, was_present(s)));
+        verdicts++;
+        if (!verdict.present) verdicts_empty++;
+      end else begin
+        check(!verdict.valid, $sformatf("verdict out of turn in cycle %0d", cycle));
+      end
+      if (at_meta >= 0 && at_meta % int'(WordsPerFrame) == 0) begin
+        int s;
+        s = at_meta / int'(WordsPerFrame);
+        check(lb_meta_wr.valid && lb_meta_wr.row == LbRowAddrWidth'(s) &&
+                lb_meta_wr.meta.crossing == CrossingWidth'(s) && lb_meta_wr.meta.period_low == '0 &&
+                lb_meta_wr.meta.empty == !was_present(s) &&
+                lb_meta_wr.meta.unsync == unsync_slot(s), $sformatf(
+              "slot %0d metadata %p, present %0b, unsync %0b", s, lb_meta_wr, was_present(s),
+              unsync_slot(s)));
+        metas++;
+        if (lb_meta_wr.meta.unsync) metas_unsync++;
+      end else begin
+        check(!lb_meta_wr.valid, $sformatf("metadata out of turn in cycle %0d", cycle));
+      end
+    end else if (rst_n == 3'b111) begin
+      check(!verdict.valid && !lb_meta_wr.valid, "verdict or metadata before lock");
+    end
+  end
+
   // scores for the histogram, one in cycle 18 of every slot after lock
   longint hist_scores[int];
   int unsigned hist_scores_compared = 0;
   int unsigned hist_scores_missing = 0;
+  int unsigned hist_scores_total = 0;
 
   always @(posedge clk) begin
     if (rst_n == 3'b111 && hist_score.valid) begin
@@ -392,6 +459,7 @@ module tb_encoder;
       check(slot_number >= 0 && !hist_scores.exists(slot_number), $sformatf(
             "second histogram score for slot %0d", slot_number));
       hist_scores[slot_number] = longint'(hist_score.score);
+      hist_scores_total++;
     end
   end
 
@@ -421,6 +489,7 @@ module tb_encoder;
   int unsigned narrow_high = 0;
   int unsigned narrow_low = 0;
   int unsigned hits_before_shapes = 0;
+  int unsigned unsync_compared = 0;
 
   // one slot of input words, with the framing faults the grid must catch
   task automatic send_slot(input slot_kind_e kind, input frame_t x);
@@ -446,6 +515,7 @@ module tb_encoder;
       endcase
     end
     item.slot = slot_number;
+    present_of[slot_number] = item.present;
     expected.push_back(item);
   endtask
 
@@ -475,6 +545,7 @@ module tb_encoder;
         int unsigned word3;
         bit suspect;
         bit suspect_known;
+        bit unsync_only;
         bit [NumThresholds-1:0] expected_anomaly;
         item  = expected.pop_front();
         // thresholds change only with the run flag low, so a slot that sees the change is suspect
@@ -526,16 +597,20 @@ module tb_encoder;
             end
           end
         end
+        // a slot taken with its numbers unsynchronized is suspect and otherwise unchanged
+        unsync_only = unsync_slot(item.slot) && suspect_known && !suspect;
+        if (unsync_slot(item.slot)) suspect = 1'b1;
         if (suspect_known) begin
           check(trig_req.suspect == suspect, $sformatf(
                 "slot %0d suspect %0b, expected %0b", item.slot, trig_req.suspect, suspect));
         end
-        if (trig_req.suspect) begin
+        if (trig_req.suspect && !unsync_slot(item.slot)) begin
           suspect_seen++;
           if (first_mode_slot < 0 || int'(item.slot) < first_mode_slot) suspect_before_modes++;
         end
+        if (unsync_only && item.present) unsync_compared++;
 
-        if (item.present && !trig_req.suspect) begin
+        if (item.present && (!trig_req.suspect || unsync_only)) begin
           present_checked++;
           if (item.shape >= 0) begin
             if (!shape_compared.exists(item.shape)) shape_compared[item.shape] = 0;
@@ -603,6 +678,60 @@ module tb_encoder;
     end
   end
 
+  // A grid recovery of four cycles in the middle of a slot. Everything in flight is lost, so the
+  // bench forgets it, and the slot numbers start again at the next lock.
+  int unsigned grid_resets = 0;
+
+  task automatic grid_reset(input frame_t x, input int unsigned cut_word);
+    for (int q = 0; q < cut_word; q++) begin
+      @(negedge clk);
+      fe_valid = 1'b1;
+      fe_first = (q == 0);
+      for (int j = 0; j < LanesPerWord; j++) begin
+        fe_data[SampleWidth*j+:SampleWidth] = SampleWidth'(x[LanesPerWord*q+j]);
+      end
+    end
+    @(negedge clk);
+    rst_n = '0;
+    lock_cycle = -1;
+    expected.delete();
+    response_due.delete();
+    response_slot.delete();
+    answers.delete();
+    hist_scores.delete();
+    latents_seen.delete();
+    act_seen.delete();
+    act_words_seen.delete();
+    present_of.delete();
+    repeat (4) begin
+      fe_valid = 1'($urandom);
+      fe_first = 1'($urandom);
+      fe_data = {FeDataWidth / 32{$urandom}};
+      @(negedge clk);
+    end
+    rst_n = '1;
+    fe_valid = 1'b0;
+    repeat ($urandom_range(1, 6)) @(negedge clk);
+    grid_resets++;
+  endtask
+
+  // Present bit of side-band entry e (1 to 8), cleared in the given copies. Entry e holds a slot
+  // from its cycle 4e-3 to 4e, and entry 1 takes the bit in cycle 1.
+  localparam int unsigned RecordBits = 1 + 1 + TagWidth + 1;
+  localparam int unsigned PresentBit = TagWidth + 1;
+  int unsigned present_deposits = 0;
+
+  task automatic clear_present(input int s, input int unsigned entry, input int unsigned cycle_in_slot,
+                               input bit [2:0] copies);
+    int unsigned index;
+    index = (entry - 1) * RecordBits + PresentBit;
+    while (cycle != lock_cycle + WordsPerFrame * s + 3 + cycle_in_slot) @(negedge clk);
+    if (copies[0]) u_encoder.u_records.g_copy[0].value_q[index] = 1'b0;
+    if (copies[1]) u_encoder.u_records.g_copy[1].value_q[index] = 1'b0;
+    if (copies[2]) u_encoder.u_records.g_copy[2].value_q[index] = 1'b0;
+    present_deposits++;
+  endtask
+
   // one copy of one of the encoder's own triplicated registers, a fixed bit per copy
   task automatic upset_copy(input int unsigned target, input int unsigned copy);
     case ({target[1:0], copy[1:0]})
@@ -641,6 +770,8 @@ module tb_encoder;
     load_model();
     repeat (3) @(negedge clk);
     cfg.run = 1'b1;
+    unsync_from = 12;
+    unsync_to = 32;
     repeat (2) @(negedge clk);
 
     // frames back to back, then framing faults mixed in
@@ -901,6 +1032,22 @@ module tb_encoder;
       end
     end
 
+    // Grid reset with frames in flight, then frames again from the relock. The working words
+    // stay, so the frames match the model. Two copies of a side-band present bit are cleared for
+    // two slots, in entry 1 and in entry 5, and one copy for a third slot, which changes nothing.
+    grid_reset(random_frame(50), $urandom_range(0, 3));
+    fork
+      begin
+        clear_present(40, 1, 2, 3'b011);
+        clear_present(42, 1, 2, 3'b100);
+        clear_present(44, 5, 18, 3'b110);
+      end
+    join_none
+    for (int s = 0; s < 50; s++) begin
+      send_slot(SlotFrame, random_frame(50));
+      if (s == 40 || s == 44) expected[expected.size()-1].present = 1'b0;
+    end
+
     // the input stops, and the slots go on without frames
     for (int s = 0; s < 12; s++) send_slot(SlotEmpty, random_frame(0));
     fe_valid = 1'b0;
@@ -909,8 +1056,8 @@ module tb_encoder;
     check(expected.size() == 0, $sformatf("%0d slots without a request", expected.size()));
     check(hist_scores_compared == present_checked, $sformatf(
           "%0d histogram scores compared for %0d frames", hist_scores_compared, present_checked));
-    check(hist_scores_missing == 0 && hist_scores.num() >= requests, $sformatf(
-          "%0d histogram scores for %0d requests", hist_scores.num(), requests));
+    check(hist_scores_missing == 0 && hist_scores_total >= requests, $sformatf(
+          "%0d histogram scores for %0d requests", hist_scores_total, requests));
     check(present_checked > 150, $sformatf("only %0d frames compared", present_checked));
     check(suspect_before_modes >= 36 && suspect_before_modes < 80, $sformatf(
           "%0d suspect slots before the mode changes", suspect_before_modes));
@@ -934,6 +1081,12 @@ module tb_encoder;
     check(hits_of_bad_word > hits_before_shapes, "no report of the read word at stride 1");
     check(narrow_high >= 20 && narrow_low >= 20, $sformatf(
           "narrow latents at the top %0d, at the bottom %0d", narrow_high, narrow_low));
+    check(grid_resets == 1 && present_deposits == 3, "grid reset and deposits not made");
+    check(verdicts > 300 && verdicts_empty >= 20, $sformatf(
+          "%0d verdicts, %0d of them for slots without a frame", verdicts, verdicts_empty));
+    check(metas_unsync >= 20 && unsync_compared >= 20, $sformatf(
+          "unsynchronized slots: %0d metadata words, %0d frames compared", metas_unsync,
+          unsync_compared));
     check(shape_compared.num() == 10, $sformatf(
           "frames compared in %0d shapes", shape_compared.num()));
     foreach (shape_compared[i]) begin
@@ -941,11 +1094,14 @@ module tb_encoder;
             "%0d frames compared in shape %0d", shape_compared[i], i));
     end
     $display("lock in cycle %0d", lock_cycle);
+    $display("verdicts %0d (%0d without a frame), metadata %0d (%0d unsynchronized), %s %0d",
+             verdicts, verdicts_empty, metas, metas_unsync, "unsynchronized frames compared",
+             unsync_compared);
     $display("narrow latents at the top %0d, at the bottom %0d", narrow_high, narrow_low);
     foreach (shape_compared[i]) $display("shape %0d: %0d frames compared", i, shape_compared[i]);
     $display("requests %0d, frames compared %0d, suspect %0d, checks %0d, errors %0d", requests,
              present_checked, suspect_seen, checks, errors);
-    $display("histogram scores %0d, compared with the model %0d", hist_scores.num(),
+    $display("histogram scores %0d, compared with the model %0d", hist_scores_total,
              hist_scores_compared);
     $display("decoder: flagged %0d, ignored %0d, frames decided by a recon bit %0d",
              decoder_flagged, decoder_ignored, recon_decided);

@@ -42,6 +42,7 @@ module tb_framer;
   logic raw_rst_n = 1'b1;
   logic [2:0] rst_n;
   bz_cmd_t cmd = '0;
+  logic train = 1'b0;
   bz_cfg_t cfg;
   bz_trig_req_t req = '0;
   logic throttle = 1'b0;
@@ -90,6 +91,7 @@ module tb_framer;
       .rst_ni      (rst_n),
       .cmd_i       (cmd),
       .cfg_i       (cfg),
+      .train_i     (train),
       .trig_req_i  (req),
       .throttle_i  (throttle),
       .trig_valid_o(trig_valid),
@@ -216,6 +218,9 @@ module tb_framer;
   bit prbs_last_half = 1'b0;
   int format_upset_plan[$];
   latent_mode_e latent_mode = LatentsRange;
+  // the watchdog's training pulse after a relock, in phase 1 of slot 0
+  bit train_at_start = 1'b0;
+  int unsigned trains = 0;
 
   function automatic kind_e training_kind(input int slot, output int prbs_index);
     int start;
@@ -346,6 +351,7 @@ module tb_framer;
     int slot;
     int phase;
     cmd = '0;
+    train = 1'b0;
     req = '0;
     req.latents = {$urandom, $urandom, $urandom};
     req.present = 1'($urandom);
@@ -354,6 +360,11 @@ module tb_framer;
       relative = int'(cycle) - lock_cycle;
       slot = relative / 4;
       phase = relative % 4;
+      if (phase == 1 && slot == 0 && train_at_start) begin
+        train = 1'b1;
+        link_resets.push_back(0);
+        trains++;
+      end
       if (phase == 1) begin
         if (slot >= 1 && (planned_resets.exists(
                 slot
@@ -820,6 +831,38 @@ module tb_framer;
     check(format_upset_plan.size() == 0, "format upsets left over");
     foreach (format_copy_hit[k, b]) begin
       check(format_copy_hit[k][b], $sformatf("format copy %0d bit %0d never upset", k, b));
+    end
+
+    // Training after a grid recovery: the framer is reset in mid-traffic and the pulse in
+    // phase 1 of slot 0 trains like a link reset acting at slot 0, alone and then restarted
+    // by a link reset at slot 2. The frames count as training frames, and the link comes back
+    // in cycle 32 of slot 0.
+    begin
+      int align_start;
+      int prbs_start;
+      int training_events;
+      align_start = kind_count[KindAlign];
+      prbs_start  = kind_count[KindPrbs];
+      for (int restart = 0; restart < 2; restart++) begin
+        hard_reset();
+        cfg.shape = ShapeReset;
+        cfg.align_len = 8'd3;
+        cfg.prbs_len = 16'd5;
+        reset_rate = 0;
+        train_at_start = 1'b1;
+        if (restart == 1) planned_resets[2] = 1'b1;
+        start_after_reset(restart);
+        run_slots(2);
+        train_at_start = 1'b0;
+        check(!trig_valid, "link down until cycle 32 of slot 0");
+        run_slots(30);
+        check(trig_valid, "link up again after the recovery");
+      end
+      check(trains == 2, $sformatf("%0d training pulses", trains));
+      align_count = kind_count[KindAlign] - align_start;
+      prbs_count  = kind_count[KindPrbs] - prbs_start;
+      check(align_count == 3 + 2 + 3 && prbs_count == 5 + 5, $sformatf(
+            "training after a relock: %0d align, %0d prbs", align_count, prbs_count));
     end
 
     // random formats, link resets and upsets

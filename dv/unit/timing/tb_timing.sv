@@ -15,6 +15,13 @@ module tb_timing;
   logic clk = 1'b0;
   logic raw_rst_n = 1'b1;
   logic [2:0] rst_n;
+  // grid recovery lines, registered like the watchdog's copies, and their state per cycle
+  logic [2:0] recover_n = '1;
+  logic [2:0] recover_next = '1;
+  logic [2:0] grid_rst_n;
+  bit grid_low = 1'b0;
+  bit next_grid_low = 1'b0;
+  int unsigned mismatch_mask_until = 0;
   logic fe_valid = 1'b0;
   logic fe_first = 1'b0;
   logic fc_valid = 1'b0;
@@ -51,9 +58,12 @@ module tb_timing;
       .rst_no(rst_n)
   );
 
+  assign grid_rst_n = rst_n & recover_n;
+
   bz_timing dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .grid_rst_ni    (grid_rst_n),
       .fe_valid_i     (fe_valid),
       .fe_first_i     (fe_first),
       .fc_valid_i     (fc_valid),
@@ -152,6 +162,23 @@ module tb_timing;
     cur_slot = -1;
   endfunction
 
+  // a grid recovery ends every slot and keeps the snapshot
+  function automatic void model_grid_reset();
+    m_locked = 1'b0;
+    m_bytes.delete();
+    m_last.delete();
+    m_decoded.delete();
+    m_command.delete();
+    m_crossing.delete();
+    m_period.delete();
+    cur_phase = -1;
+    cur_slot  = -1;
+  endfunction
+
+  function automatic int majority(input logic [2:0] lines);
+    return int'((lines[0] & lines[1]) | (lines[0] & lines[2]) | (lines[1] & lines[2]));
+  endfunction
+
   function automatic void model_close_slot(input int s);
     decoded_t dec;
     int command;
@@ -176,13 +203,19 @@ module tb_timing;
     decoded_t dec;
     bz_events_t ev;
     ev = '0;
+    grid_low = next_grid_low;
+    next_grid_low = majority(recover_next) == 0;
+    recover_n <= recover_next;
     if (!raw_rst_n) begin
       m_edges = 0;
       model_reset();
     end else begin
       m_edges++;
-      // edges E and E+1 still reset the block
-      if (m_edges >= 3) begin
+      // edges E and E+1 still reset the block, and a grid recovery takes no byte into a slot
+      if (m_edges >= 3 && grid_low) begin
+        model_grid_reset();
+        ev.fc_prelock = fc_valid;
+      end else if (m_edges >= 3) begin
         c = -1;
         if (m_locked) begin
           c = m_cycle + 1;
@@ -226,6 +259,8 @@ module tb_timing;
             e_cmd.link_reset = m_command[cur_slot] == int'(FcLinkReset);
             e_cmd.cal_pulse = m_command[cur_slot] == int'(FcCalPulse);
             e_cmd.snapshot = m_command[cur_slot] == int'(FcSnapshot);
+            e_cmd.crossing_reset = m_command[cur_slot] == int'(FcCrossingReset);
+            e_cmd.period_reset = m_command[cur_slot] == int'(FcPeriodReset);
             ev.fc_corrected = dec.present && dec.corrected;
             ev.fc_uncorrectable = dec.present && dec.uncorrectable;
             ev.fc_unassigned = m_command[cur_slot] > int'(FcSnapshot);
@@ -237,6 +272,13 @@ module tb_timing;
             e_snap_period   = PeriodWidth'(m_period[cur_slot]);
           end
         end
+      end
+      // the grid registers are held in reset through the next cycle, the events are not
+      if (next_grid_low) begin
+        e_slot = '0;
+        e_cmd = '0;
+        ev.accept = 1'b0;
+        ev.link_reset = 1'b0;
       end
     end
     e_events = ev;
@@ -255,7 +297,15 @@ module tb_timing;
           e_snap_crossing,
           e_snap_period
           ));
-    check(events == e_events, $sformatf("events %b, expected %b", events, e_events));
+    // one recovery line low for a cycle resets one copy, which differs until the edge after
+    if (cycle <= mismatch_mask_until) begin
+      bz_events_t masked;
+      masked = events;
+      masked.tmr_mismatch = 1'b0;
+      check(masked == e_events, $sformatf("events %b, expected %b", masked, e_events));
+    end else begin
+      check(events == e_events, $sformatf("events %b, expected %b", events, e_events));
+    end
     if (events.fc_corrected) dut_event_totals["fc_corrected"]++;
     if (events.fc_uncorrectable) dut_event_totals["fc_uncorrectable"]++;
     if (events.fc_unassigned) dut_event_totals["fc_unassigned"]++;
@@ -302,6 +352,54 @@ module tb_timing;
     drive(1'b1, 1'b1, 1'b0, '0);
     check(cur_slot == 0 && cur_phase == 1, "lock at the first fe_first_i");
   endtask
+
+  // Grid recovery: the lines are low in the four cycles after the one in which this is called,
+  // with random traffic and bytes in every cycle, and the first cycle after them is next.
+  int unsigned recoveries = 0;
+  int unsigned reset_bytes = 0;
+  int unsigned reset_bytes_at_first = 0;
+  int unsigned relocks_checked = 0;
+  int unsigned line_upsets = 0;
+
+  task automatic grid_recovery(input bit first_in_last_cycle);
+    logic [CrossingWidth-1:0] crossing_before;
+    logic [  PeriodWidth-1:0] period_before;
+    recover_next = '0;
+    drive(1'($urandom), 1'($urandom), 1'b1, FcWidth'($urandom));
+    crossing_before = snap_crossing;
+    period_before   = snap_period;
+    for (int i = 0; i < 4; i++) begin
+      check(!slot.locked && cmd == '0 && !cal_pulse, "grid held in reset");
+      check(snap_crossing == crossing_before && snap_period == period_before,
+            "snapshot kept through a grid recovery");
+      if (i == 3) recover_next = '1;
+      if (i == 2) drive(1'b1, 1'b1, 1'b1, FcWidth'($urandom));
+      else if (i == 3) drive(1'b1, first_in_last_cycle, 1'b1, FcWidth'($urandom));
+      else drive(1'($urandom), 1'($urandom), 1'($urandom), FcWidth'($urandom));
+    end
+    recoveries++;
+  endtask
+
+  // one copy of the lines low for one cycle resets one copy of each register only
+  task automatic line_upset();
+    int unsigned copy;
+    copy = $urandom_range(0, 2);
+    recover_next = '1;
+    recover_next[copy] = 1'b0;
+    mismatch_mask_until = cycle + 2;
+    frame_cycle();
+    recover_next = '1;
+    check(events.tmr_mismatch, $sformatf("mismatch after recovery line %0d fell alone", copy));
+    frame_cycle();
+    line_upsets++;
+  endtask
+
+  always @(posedge clk) begin
+    if (grid_low && raw_rst_n && fc_valid) begin
+      reset_bytes++;
+      if (fe_valid && fe_first) reset_bytes_at_first++;
+    end
+  end
 
   // flip one bit of one copy of a triplicated register and expect a one-cycle mismatch
   `define FLIP_COPY(register, copy) \
@@ -417,7 +515,9 @@ module tb_timing;
                   cmd.link_reset == (good && code == FcLinkReset) &&
                   events.link_reset == cmd.link_reset &&
                   cmd.cal_pulse == (good && code == FcCalPulse) && cal_pulse == cmd.cal_pulse &&
-                  cmd.snapshot == (good && code == FcSnapshot),
+                  cmd.snapshot == (good && code == FcSnapshot) &&
+                  cmd.crossing_reset == (good && code == FcCrossingReset) &&
+                  cmd.period_reset == (good && code == FcPeriodReset),
                 $sformatf("command for code %0d pattern %b", code, pattern));
             if (good && code == FcCrossingReset) check(slot.crossing == 0, "crossing reset");
             if (good && code == FcPeriodReset) check(slot.period == 0, "period reset");
@@ -485,7 +585,7 @@ module tb_timing;
       send(encode(FcCalPulse));
       check(events.fc_replaced, "third byte counted as replaced");
       wait_slot_phase(target, 1);
-      check(cmd == bz_cmd_t'{accept: 1'b0, link_reset: 1'b0, cal_pulse: 1'b1, snapshot: 1'b0},
+      check(cmd == bz_cmd_t'{cal_pulse: 1'b1, default: 1'b0},
             "only the last byte of a slot acts");
       wait_phase(1);
       target = cur_slot + 1;
@@ -521,6 +621,59 @@ module tb_timing;
           "period reset leaves the crossing number");
     end
 
+    // Grid recoveries in mid-traffic. The snapshot stays, bytes in the reset cycles count as
+    // before lock, and the grid locks to fe_first_i in the first cycle after the reset.
+    begin
+      wait_phase(2);
+      send(encode(FcSnapshot));
+      wait_slot_phase(cur_slot + 1, 2);
+      check(snap_crossing == slot.crossing && snap_crossing != '0, "snapshot before a recovery");
+      for (int phase = 0; phase < 4; phase++) begin
+        wait_phase(phase);
+        send(encode(FcCalPulse));
+        grid_recovery(1'b1);
+        check(!slot.locked, "no lock from the last reset cycle");
+        drive(1'b1, 1'b1, 1'b1, encode(FcAccept));
+        check(
+            slot.locked && cur_slot == 0 && cur_phase == 1 && slot.index == 0 &&
+                slot.count == 0 && slot.crossing == 0 && slot.period == 0,
+            "relock in the first cycle after a grid recovery");
+        relocks_checked++;
+        wait_slot_phase(1, 1);
+        check(cmd.accept && events.accept, "byte of the relock cycle acts at slot 1");
+        repeat (9) frame_cycle();
+      end
+
+      // no fe_first_i in the first cycle after it, so the next one locks
+      grid_recovery(1'b0);
+      repeat (3) begin
+        drive(1'b1, 1'b0, 1'b1, encode(FcAccept));
+        check(!slot.locked && events.fc_prelock, "byte before the relock counts as before lock");
+      end
+      drive(1'b1, 1'b1, 1'b0, '0);
+      check(slot.locked && cur_slot == 0 && cur_phase == 1, "relock at the next fe_first_i");
+      relocks_checked++;
+
+      // a recovery while a command pulse is due drops the pulse and its count together
+      wait_phase(1);
+      send(encode(FcLinkReset));
+      wait_phase(3);
+      frame_cycle();
+      recover_next = '0;
+      frame_cycle();
+      check(!slot.locked && cmd == '0 && !events.link_reset, "dropped command not counted");
+      repeat (3) frame_cycle();
+      recover_next = '1;
+      repeat (5) frame_cycle();
+      lock_now();
+
+      repeat (6) begin
+        repeat ($urandom_range(3, 9)) frame_cycle();
+        line_upset();
+      end
+      repeat (8) frame_cycle();
+    end
+
     // random traffic with upsets and one hard reset in the middle
     for (int step = 0; step < 4 * RandomSlots; step++) begin
       logic [FcWidth-1:0] data;
@@ -541,6 +694,8 @@ module tb_timing;
         wait_slot_phase(1, 1);
         check(cmd.accept && !cmd.cal_pulse, "command from the first taken cycle acts at slot 1");
       end
+      if ($urandom_range(0, 299) == 0) grid_recovery(1'($urandom));
+      else if ($urandom_range(0, 299) == 0) line_upset();
       drive(1'($urandom_range(0, 7) != 0), 1'($urandom), 1'($urandom_range(0, 2) == 0), data);
       if ($urandom_range(0, 49) == 0 && cycle > last_upset_cycle + 2) upset_one();
     end
@@ -563,8 +718,13 @@ module tb_timing;
     foreach (dut_event_totals[name]) $display("events %s: %0d", name, dut_event_totals[name]);
     $display("model compares %0d, checks %0d, decode cases %0d, upsets %0d, errors %0d", compares,
              checks, decode_checks, upsets, errors);
+    $display("grid recoveries %0d, relocks checked %0d, single line upsets %0d", recoveries,
+             relocks_checked, line_upsets);
+    $display("bytes in reset cycles %0d, %0d of them with fe_first_i", reset_bytes,
+             reset_bytes_at_first);
     if (errors == 0 && decode_checks == DecodeCases && upsets > 0 && period_wrapped &&
-        compares > 4 * RandomSlots)
+        compares > 4 * RandomSlots && recoveries >= 8 && relocks_checked == 5 &&
+        reset_bytes_at_first >= 5 && line_upsets >= 8)
     begin
       $display("TEST PASSED");
       $finish;
