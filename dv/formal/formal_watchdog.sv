@@ -118,6 +118,7 @@ module formal_watchdog
   logic [NumQueued-1:0] trips;
   logic [NumQueued-1:0] pending;
   logic [NumQueued-1:0] chosen;
+  logic [NumStores-1:0] store_enabled;
 
   assign frame_trip = cfg_i.watchdog[MonFrame] && !blocked[ScopeGrid] && locked_q && (
       ((age_q > AgeWidth'(FirstCheckSlot) ||
@@ -129,9 +130,8 @@ module formal_watchdog
   assign lock_trip = cfg_i.watchdog[MonLock] && !blocked[ScopeGrid] && locked_q && slot_step &&
       age_q != '0 && lock_bad && 32'(run_lock_q) == LockBound - 1;
 
-  assign scrub_hold = {decoder_enabled(
-      cfg_i
-  ), 1'b1} & ~{store_status_i[1].round, store_status_i[0].round};
+  assign store_enabled = {decoder_enabled(cfg_i), 1'b1};
+  assign scrub_hold = store_enabled & ~{store_status_i[1].round, store_status_i[0].round};
 
   for (genvar i = 0; i < NumStores; i++) begin : g_scrub
     assign scrub_trip[i] = cfg_i.watchdog[MonScrub] && !blocked[ScopeStore+i] && scrub_hold[i] &&
@@ -146,6 +146,31 @@ module formal_watchdog
   assign trips = {readout_trip, scrub_trip, frame_trip || lock_trip};
   assign pending = waiting_q | trips;
   assign chosen = sequencer_free ? pending & (~pending + 1'b1) : '0;
+
+  // restoring: a grid recovery owes the round in progress and a full one, a store recovery a
+  // full one, and a round pulse outside the store's and the grid's recoveries pays the older
+  // debt
+  logic [NumStores-1:0] owe_partial_q;
+  logic [NumStores-1:0] owe_full_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!started) begin
+      owe_partial_q <= '0;
+      owe_full_q <= '0;
+    end else begin
+      for (int i = 0; i < NumStores; i++) begin
+        if (blocked[ScopeGrid] && store_enabled[i]) begin
+          owe_partial_q[i] <= 1'b1;
+          owe_full_q[i] <= 1'b1;
+        end else if (blocked[ScopeStore+i]) begin
+          owe_full_q[i] <= 1'b1;
+        end else if (store_status_i[i].round && !blocked[ScopeGrid]) begin
+          if (owe_partial_q[i]) owe_partial_q[i] <= 1'b0;
+          else owe_full_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!started) begin
@@ -283,6 +308,11 @@ module formal_watchdog
         if (line[s] && !line_before_q[s]) assert (32'(low_cycles_q[s]) == RecoveryCycles);
       end
       assert ($countones(~line[NumQueued-1:0]) <= 1);
+
+      // a store restores until the rounds owed by its own and the grid's recoveries are paid
+      for (int i = 0; i < NumStores; i++) begin
+        assert (status_o.restoring[i] == (owe_partial_q[i] || owe_full_q[i]));
+      end
     end
   end
 

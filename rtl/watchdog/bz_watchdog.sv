@@ -48,6 +48,10 @@ module bz_watchdog
   localparam int unsigned StepWidth = $clog2(RecoveryCycles);
   localparam logic [StepWidth-1:0] LastStep = StepWidth'(RecoveryCycles - 1);
   localparam int unsigned NumTmr = 5;
+  // round pulses a store still owes before it stops restoring
+  localparam int unsigned RoundsWidth = 2;
+  localparam logic [RoundsWidth-1:0] RoundsAfterStore = RoundsWidth'(1);
+  localparam logic [RoundsWidth-1:0] RoundsAfterGrid = RoundsWidth'(2);
 
   typedef struct packed {
     logic locked;
@@ -90,8 +94,9 @@ module bz_watchdog
   sequencer_t sequencer_q;
   tag_t tag_d;
   tag_t tag_q;
-  logic [NumStores-1:0] restoring_d;
-  logic [NumStores-1:0] restoring_q;
+  logic [NumStores-1:0][RoundsWidth-1:0] rounds_d;
+  logic [NumStores-1:0][RoundsWidth-1:0] rounds_q;
+  logic [NumStores-1:0] restoring;
   logic [NumTmr-1:0] mismatch;
   logic [NumStores-1:0] scrub_mismatch;
   logic lock_mismatch;
@@ -381,30 +386,39 @@ module bz_watchdog
       .mismatch_o(mismatch[3])
   );
 
-  // restoring, set while the store's recovery waits or runs, cleared by the round after it
+  // restoring, as round pulses still owed
+  // A grid recovery loses a parameter write in flight to a working word but leaves the
+  // sweeps where they were, so the first round after it may be partial and two are owed.
+  // No round during a grid recovery pays, also not that of a disabled store, whose count
+  // the recovery leaves as it was.
   always_comb begin
     for (int i = 0; i < NumStores; i++) begin
-      if (busy[ScopeStore+i]) begin
-        restoring_d[i] = 1'b1;
-      end else if (store_status_i[i].round) begin
-        restoring_d[i] = 1'b0;
-      end else begin
-        restoring_d[i] = restoring_q[i];
+      rounds_d[i] = rounds_q[i];
+      if (busy[ScopeGrid] && store_enabled[i]) begin
+        rounds_d[i] = RoundsAfterGrid;
+      end else if (busy[ScopeStore+i]) begin
+        if (rounds_q[i] < RoundsAfterStore) rounds_d[i] = RoundsAfterStore;
+      end else if (store_status_i[i].round && !busy[ScopeGrid] && rounds_q[i] != '0) begin
+        rounds_d[i] = rounds_q[i] - 1'b1;
       end
     end
   end
 
   bz_tmr_reg #(
-      .T         (logic [NumStores-1:0]),
+      .T         (logic [NumStores-1:0][RoundsWidth-1:0]),
       .ResetValue('0)
   ) u_restoring (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
-      .d_i       (restoring_d),
-      .q_o       (restoring_q),
+      .d_i       (rounds_d),
+      .q_o       (rounds_q),
       .mismatch_o(mismatch[4])
   );
+
+  always_comb begin
+    for (int i = 0; i < NumStores; i++) restoring[i] = rounds_q[i] != '0;
+  end
 
   // outputs
   always_comb begin
@@ -412,7 +426,7 @@ module bz_watchdog
     status_o.train = train;
     status_o.tag_unsync = slot_step ? tag_q.unsync && !slot_synced : tag_q.slot_unsync;
     status_o.unsync = tag_q.unsync;
-    status_o.restoring = restoring_q;
+    status_o.restoring = restoring;
   end
 
   always_comb begin
@@ -433,7 +447,6 @@ module bz_watchdog
   logic [NumQueued-1:0] check_owed;
   logic [NumQueued-1:0] check_start;
   logic [NumScopes-1:0] check_next;
-  realtime check_edge_time;
 
   bz_rst_vote u_assert_rst (
       .rst_ni,
@@ -461,8 +474,6 @@ module bz_watchdog
     end
   end
 
-  always_ff @(posedge clk_i) check_edge_time <= $realtime;
-
   // verible splits system calls inside properties, so this block keeps its own layout
   // verilog_format: off
 
@@ -485,10 +496,11 @@ module bz_watchdog
           recover_no[s][k] != line_voted[s] |=> recover_no[s][k] == line_voted[s]);
     end
 
-    // a line only moves at a clock edge, so no unit sees a runt reset
+    // a line only moves just after a rising clock edge, with the clock still high, so no
+    // unit sees a runt reset
     always @(line_voted[s]) begin
       if (rst_ni == '1) begin
-        a_line_on_edge : assert ($realtime == check_edge_time);
+        a_line_on_edge : assert (clk_i == 1'b1);
       end
     end
   end
@@ -534,7 +546,23 @@ module bz_watchdog
   for (genvar i = 0; i < NumStores; i++) begin : g_check_store
     a_restoring_by_store :
     assert property (@(posedge clk_i) disable iff (!assert_rst_n)
-        $rose(restoring_q[i]) |-> $past(busy[ScopeStore+i]));
+        $rose(restoring[i]) |-> $past(busy[ScopeStore+i] || busy[ScopeGrid]));
+
+    a_rounds_at_most_two :
+    assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+        rounds_q[i] <= RoundsAfterGrid);
+
+    a_rounds_rise_by_recovery :
+    assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+        rounds_q[i] > $past(rounds_q[i]) |->
+        $past(busy[ScopeStore+i] || (busy[ScopeGrid] && store_enabled[i])));
+
+    // a round ending in a reset cycle pays nothing
+    a_rounds_fall_by_round :
+    assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+        rounds_q[i] < $past(rounds_q[i]) |->
+        $past(store_status_i[i].round && !busy[ScopeGrid] && !busy[ScopeStore+i]) &&
+        rounds_q[i] == $past(rounds_q[i]) - 1'b1);
   end
 
   a_train_once :

@@ -128,7 +128,8 @@ module tb_watchdog;
   bit m_crossing_seen;
   bit m_period_seen;
   bit m_slot_tag;
-  bit [NumStores-1:0] m_restoring;
+  // round pulses each store owes before its restoring state clears
+  int m_rounds[NumStores];
 
   bit h_fe_valid[longint];
   bit h_fe_first[longint];
@@ -162,7 +163,7 @@ module tb_watchdog;
     m_crossing_seen = 1'b0;
     m_period_seen = 1'b0;
     m_slot_tag = 1'b0;
-    m_restoring = '0;
+    foreach (m_rounds[i]) m_rounds[i] = 0;
     foreach (line_low_before[s]) line_low_before[s] = 1'b0;
   endfunction
 
@@ -230,6 +231,7 @@ module tb_watchdog;
     bit e_tag;
     bit e_sefi;
     bit e_timeout;
+    bit [NumStores-1:0] e_restoring;
     bz_events_t other;
 
     n = n_cycle;
@@ -289,6 +291,7 @@ module tb_watchdog;
     e_sefi = 1'b0;
     for (int s = 0; s < NumQueued; s++) e_sefi |= n == m_low_start[s];
     e_timeout = n == m_low_start[ScopeI2c];
+    foreach (m_rounds[i]) e_restoring[i] = m_rounds[i] != 0;
 
     compares++;
     for (int s = 0; s < NumScopes; s++) begin
@@ -319,7 +322,8 @@ module tb_watchdog;
     check(other == '0, "no other event field");
     check(status.train == e_train, $sformatf("train %b", status.train));
     check(status.unsync == m_unsync, $sformatf("unsync %b", status.unsync));
-    check(status.restoring == m_restoring, $sformatf("restoring %b", status.restoring));
+    check(status.restoring == e_restoring, $sformatf(
+          "restoring %b, expected %b", status.restoring, e_restoring));
     if (locked) check(status.tag_unsync == e_tag, $sformatf("tag_unsync %b", status.tag_unsync));
 
     // log for the directed checks
@@ -385,9 +389,16 @@ module tb_watchdog;
       end
     end
 
+    // a grid recovery owes two rounds of each enabled store, a store recovery at least one,
+    // and no round pays during a grid recovery
     for (int i = 0; i < NumStores; i++) begin
-      if (busy[ScopeStore+i]) m_restoring[i] = 1'b1;
-      else if (store_status[i].round) m_restoring[i] = 1'b0;
+      if (busy[ScopeGrid] && (i == 0 || decoder_enabled(cfg))) begin
+        m_rounds[i] = 2;
+      end else if (busy[ScopeStore+i]) begin
+        if (m_rounds[i] < 1) m_rounds[i] = 1;
+      end else if (store_status[i].round && !busy[ScopeGrid] && m_rounds[i] > 0) begin
+        m_rounds[i]--;
+      end
     end
   endtask
 
@@ -1046,6 +1057,250 @@ module tb_watchdog;
     scenarios++;
   endtask
 
+  // restoring after a grid recovery
+
+  longint w_rounds [NumStores] [$];
+  longint w_cleared[NumStores];
+
+  task automatic wait_restored();
+    int guard;
+    guard = 0;
+    while (status.restoring != '0 && guard < 8 * ScrubBound) begin
+      next_cycle();
+      guard++;
+    end
+    check(status.restoring == '0, "restoring clears");
+  endtask
+
+  // round pulses of each store up to stop, and the first cycle seen without restoring
+  task automatic watch_restoring(input longint stop);
+    foreach (w_rounds[i]) begin
+      w_rounds[i].delete();
+      w_cleared[i] = Never;
+    end
+    while (n_cycle < stop) begin
+      next_cycle();
+      for (int i = 0; i < NumStores; i++) begin
+        if (store_status[i].round) w_rounds[i].push_back(n_cycle);
+        if (!status.restoring[i] && w_cleared[i] == Never) w_cleared[i] = n_cycle;
+      end
+    end
+  endtask
+
+  task automatic grid_start(input longint lock_cycle);
+    readout_mode = ReadoutNormal;
+    i2c_mode = I2cNormal;
+    store_mode = '{StoreNormal, StoreNormal};
+    wait_lock(lock_cycle);
+    wait_until(lock_cycle + 4 * 12);
+    wait_restored();
+    clear_logs();
+  endtask
+
+  // rounds exactly the bound apart after the given delays, at most nine cycles, so that no
+  // gap since the last random round exceeds the SCRUB bound
+  task automatic fixed_rounds(input int delay0, input int delay1);
+    store_timer = '{delay0, delay1};
+    store_mode  = '{StoreFixed, StoreFixed};
+  endtask
+
+  task automatic grid_restoring_check();
+    longint lock_cycle;
+    longint trip;
+    longint after[$];
+    cfg_next.anomaly_mode[0] = 2'(ModeEither);
+    grid_start(lock_cycle);
+
+    // the encoder's store ends a round in the last reset cycle, the decoder's in the cycle after
+    trip = n_cycle + 1 + ScrubBound - 5;
+    fixed_rounds(1, 2);
+    misplace_cycle = trip;
+    wait_until(trip + 1);
+    misplace_cycle = Never;
+    check(status.restoring == '0, "no store restoring in the cycle after a grid trip");
+    wait_until(trip + 2);
+    check(status.restoring == 2'b11, "a grid recovery sets both stores restoring");
+    watch_restoring(trip + 4 + 2 * ScrubBound + 8);
+    check(lows_are(ScopeGrid, 1, trip + 2
+          ) && q_low[ScopeStore].size() == 0 && q_low[ScopeDecStore].size() == 0,
+          "the grid recovery alone");
+    check(
+        w_rounds[0].size() == 3 && w_rounds[0][0] == trip + 5 &&
+              w_rounds[0][1] == trip + 5 + ScrubBound && w_rounds[0][2] == trip + 5 + 2 * ScrubBound,
+        "encoder store rounds as driven");
+    check(w_cleared[0] == trip + 6 + 2 * ScrubBound,
+          "a round in a reset cycle pays nothing, two rounds after the reset clear the state");
+    check(
+        w_rounds[1].size() >= 2 && w_rounds[1][0] == trip + 6 &&
+              w_rounds[1][1] == trip + 6 + ScrubBound,
+        "decoder store rounds as driven");
+    check(w_cleared[1] == trip + 7 + ScrubBound,
+          "the first round after the reset leaves the state set, the second clears it");
+
+    // a disabled decoder store writes no working word, so only the encoder's restores
+    cfg_next.anomaly_mode = '0;
+    grid_start(lock_cycle);
+    trip = n_cycle + 3;
+    misplace_cycle = trip;
+    wait_until(trip + 2);
+    misplace_cycle = Never;
+    check(status.restoring == 2'b01, "a grid recovery sets only the enabled store restoring");
+    watch_restoring(trip + 6 + 3 * ScrubBound);
+    foreach (w_rounds[0][i]) if (w_rounds[0][i] > trip + 5) after.push_back(w_rounds[0][i]);
+    check(after.size() >= 2 && w_cleared[0] == after[1] + 1,
+          "the encoder store restores until its second round after the reset");
+    check(w_cleared[1] == trip + 3, "a disabled decoder store never restores");
+    scenarios++;
+  endtask
+
+  // a store recovery after one round was paid owes one more, during two owed it keeps two
+  task automatic store_during_grid_check();
+    longint lock_cycle;
+    longint trip;
+    longint scrub;
+    cfg_next.anomaly_mode[0] = 2'(ModeEither);
+    grid_start(lock_cycle);
+
+    trip = n_cycle + 1 + ScrubBound - 10;
+    store_timer[0] = 1;
+    store_mode[0] = StoreFixed;
+    misplace_cycle = trip;
+    wait_until(trip + 10);
+    misplace_cycle = Never;
+    check(last_round[0] == trip + 10 && status.restoring[0], "one round paid after the grid");
+    store_mode[0] = StoreStuck;
+    scrub = trip + 10 + ScrubBound;
+    wait_until(scrub + 1);
+    check(status.restoring[0], "restoring held until the store recovery");
+    wait_until(scrub + 3);
+    store_mode[0] = StoreFixed;
+    watch_restoring(scrub + 6 + 2 * ScrubBound);
+    check(q_trip[MonScrub].size() == 1 && q_trip[MonScrub][0] == scrub && lows_are(
+          ScopeStore, 1, scrub + 2), "the store recovery during grid restoring");
+    check(w_rounds[0].size() >= 1 && w_rounds[0][0] == scrub + 5 + ScrubBound,
+          "store round one bound after its reset");
+    check(w_cleared[0] == scrub + 6 + ScrubBound,
+          "a store recovery with one round owed clears at its first round");
+
+    grid_start(lock_cycle);
+    store_mode[0] = StoreStuck;
+    wait_until(last_round[0] + 1);
+    scrub = last_round[0] + ScrubBound;
+    trip = scrub - 1;
+    misplace_cycle = trip;
+    wait_until(trip + 6);
+    misplace_cycle = Never;
+    store_mode[0]  = StoreFixed;
+    watch_restoring(trip + 10 + 2 * ScrubBound + 4);
+    check(q_trip[MonScrub].size() == 1 && q_trip[MonScrub][0] == scrub && lows_are(
+          ScopeGrid, 1, trip + 2) && lows_are(ScopeStore, 1, trip + 6),
+          "a store trip waits behind the grid recovery");
+    check(
+        w_rounds[0].size() >= 2 && w_rounds[0][0] == trip + 9 + ScrubBound &&
+              w_rounds[0][1] == trip + 9 + 2 * ScrubBound,
+        "store rounds after its reset");
+    check(w_cleared[0] == trip + 10 + 2 * ScrubBound,
+          "a store recovery with two rounds owed keeps both");
+    cfg_next.anomaly_mode = '0;
+    scenarios++;
+  endtask
+
+  // every copy and bit of the owed rounds flipped in turn while both stores restore
+  task automatic restoring_upsets();
+    longint lock_cycle;
+    longint trip;
+    int width;
+    int flips;
+    int flips_owed;
+    width = $bits(dut.u_restoring.g_copy[0].value_q);
+    cfg_next.anomaly_mode[0] = 2'(ModeEither);
+    grid_start(lock_cycle);
+
+    // rounds of the encoder's store in trip+8 and trip+48, of the decoder's in trip+16 and
+    // trip+56, a flip in every other cycle from the first reset cycle on
+    trip = n_cycle + 1 + ScrubBound - 8;
+    fixed_rounds(1, 9);
+    misplace_cycle = trip;
+    wait_until(trip + 2);
+    misplace_cycle = Never;
+    flips = 0;
+    flips_owed = 0;
+    foreach (w_cleared[i]) w_cleared[i] = Never;
+    while (n_cycle < trip + 16 + 2 * ScrubBound) begin
+      int copy;
+      int index;
+      for (int i = 0; i < NumStores; i++) begin
+        if (!status.restoring[i] && w_cleared[i] == Never) w_cleared[i] = n_cycle;
+      end
+      if ((n_cycle - trip) % 2 == 0) begin
+        copy  = (flips / width) % 3;
+        index = flips % width;
+        case (copy)
+          0: dut.u_restoring.g_copy[0].value_q[index] ^= 1'b1;
+          1: dut.u_restoring.g_copy[1].value_q[index] ^= 1'b1;
+          default: dut.u_restoring.g_copy[2].value_q[index] ^= 1'b1;
+        endcase
+        tmr_upset_cycle = n_cycle;
+        upsets++;
+        flips++;
+        if (status.restoring != '0) flips_owed++;
+      end
+      next_cycle();
+    end
+    check(flips_owed >= 2 * 3 * width, "each copy and bit flipped twice while restoring");
+    check(w_cleared[0] == trip + 9 + ScrubBound && w_cleared[1] == trip + 17 + ScrubBound,
+          "upsets of the owed rounds change no clear cycle");
+    check(lows_are(ScopeGrid, 1, trip + 2
+          ) && q_low[ScopeStore].size() == 0 && q_low[ScopeDecStore].size() == 0,
+          "upsets of the owed rounds start no recovery");
+    cfg_next.anomaly_mode = '0;
+    scenarios++;
+  endtask
+
+  // a round of a disabled decoder store during a grid recovery pays nothing
+  task automatic disabled_store_grid_check();
+    longint lock_cycle;
+    longint trip;
+    longint round;
+    cfg_next.anomaly_mode[0] = 2'(ModeEither);
+    grid_start(lock_cycle);
+
+    // two rounds owed, one paid, then the decoder disabled with one owed
+    round = last_round[1];
+    while (last_round[1] == round) next_cycle();
+    store_mode[1] = StoreStuck;
+    trip = n_cycle + 3;
+    misplace_cycle = trip;
+    wait_until(trip + 6);
+    misplace_cycle = Never;
+    store_timer[1] = 2;
+    store_mode[1]  = StoreFixed;
+    wait_until(trip + 8);
+    store_mode[1] = StoreStuck;
+    cfg_next.anomaly_mode = '0;
+    wait_until(trip + 10);
+    check(last_round[1] == trip + 8 && status.restoring[1], "one round owed by the decoder store");
+
+    wait_lock(lock_cycle);
+    wait_until(lock_cycle + 4 * 12);
+    clear_logs();
+    trip = n_cycle + 3;
+    misplace_cycle = trip;
+    store_timer[1] = 6;
+    store_mode[1] = StoreFixed;
+    wait_until(trip + 3);
+    store_mode[1] = StoreStuck;
+    wait_until(trip + 8);
+    misplace_cycle = Never;
+    check(lows_are(ScopeGrid, 1, trip + 2) && last_round[1] == trip + 3, "round in a reset cycle");
+    check(status.restoring == 2'b11, "the disabled store still owes its round");
+
+    // the bench's disabled store still ends rounds, and one outside a recovery pays
+    store_mode[1] = StoreNormal;
+    wait_restored();
+    scenarios++;
+  endtask
+
   // one flipped bit in each triplicated register and each line flop
   `define FLIP_COPY(register) \
   case (copy) \
@@ -1195,6 +1450,10 @@ module tb_watchdog;
     enable_check();
     tag_check(1'b1);
     tag_check(1'b0);
+    grid_restoring_check();
+    store_during_grid_check();
+    restoring_upsets();
+    disabled_store_grid_check();
 
     // a hard reset clears TAG_UNSYNC and gives no train pulse
     wait_lock(lock_cycle);
@@ -1214,7 +1473,7 @@ module tb_watchdog;
 
     $display("model compares %0d, checks %0d, scenarios %0d, upsets %0d, errors %0d", compares,
              checks, scenarios, upsets, errors);
-    if (errors == 0 && scenarios == 13 && upsets > 0) begin
+    if (errors == 0 && scenarios == 17 && upsets > 0) begin
       $display("TEST PASSED");
       $finish;
     end else begin
