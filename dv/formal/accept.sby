@@ -8,13 +8,14 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang bz_pkg.sv bz_tmr_reg.sv bz_accept_ctrl.sv bz_accept_check.sv formal_accept.sv --top formal_accept
+read_slang bz_pkg.sv bz_tmr_reg.sv bz_rst_vote.sv bz_accept_ctrl.sv bz_accept_check.sv formal_accept.sv --top formal_accept
 prep -top formal_accept
 async2sync
 
 [files]
 ../../rtl/common/bz_pkg.sv
 ../../rtl/common/bz_tmr_reg.sv
+../../rtl/common/bz_rst_vote.sv
 ../../rtl/readout/bz_accept_ctrl.sv
 bz_accept_check.sv
 formal_accept.sv

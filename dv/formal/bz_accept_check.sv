@@ -3,6 +3,7 @@ module bz_accept_check
 (
     input logic                                              clk_i,
     input logic [                 2:0]                       rst_ni,
+    input logic [                 2:0]                       readout_rst_ni,
     input logic                                              accept_i,
     input logic [  SlotCountWidth-1:0]                       count_i,
     input logic [    LatencyWidth-1:0]                       latency_i,
@@ -10,12 +11,15 @@ module bz_accept_check
     input logic [DerandIndexWidth-1:0]                       copy_entry_o,
     input logic                                              copy_done_i,
     input logic [DerandIndexWidth-1:0]                       copy_done_entry_i,
+    input logic                                              copy_cut_i,
     input logic                                              head_valid_o,
     input logic [EventNumberWidth-1:0]                       head_event_o,
     input logic [  DropCountWidth-1:0]                       head_drops_o,
     input logic                                              pop_i,
     input logic                                              free_i,
+    input logic                                              record_done_i,
     input logic                                              throttle_o,
+    input logic                                              held_o,
     input logic                                              dropped_o,
     input logic                                              lost_o,
     input logic [DerandIndexWidth-1:0]                       write_pointer_i,
@@ -23,6 +27,9 @@ module bz_accept_check
     input logic [  DerandIndexWidth:0]                       used_i,
     input logic                                              full_i,
     input logic [EventNumberWidth-1:0]                       event_number_i,
+    input logic                                              recovering_i,
+    input logic [       OwedWidth-1:0]                       owed_i,
+    input logic [       OwedWidth-1:0]                       lost_queue_i,
     input logic [   DerandEntries-1:0]                       pending_i,
     input logic [   DerandEntries-1:0]                       ready_i,
     input logic [   DerandEntries-1:0]                       nodata_i,
@@ -32,8 +39,13 @@ module bz_accept_check
 
   localparam int unsigned UsedWidth = DerandIndexWidth + 1;
   localparam logic [DropCountWidth-1:0] DropLimit = '1;
+  localparam int unsigned RunWidth = 3;
+  // records one entry owes at most, its own and one per drop
+  localparam int unsigned EntryRecords = int'(DropLimit) + 1;
 
   logic reset_n;
+  logic scope_live;
+  logic scope_n;
 
   // reference model
   logic [UsedWidth-1:0] used_q;
@@ -47,6 +59,18 @@ module bz_accept_check
   logic saturated_q;
   logic busy_q;
   logic [DerandEntries-1:0] awaiting_q;
+  logic [DerandEntries-1:0] nodata_q;
+
+  // records owed, and what the serializer has left of the entry it took
+  logic [OwedWidth-1:0] owed_q;
+  logic [OwedWidth-1:0] remain_q;
+  logic [OwedWidth-1:0] remain_after;
+  logic recovering_q;
+  logic [RunWidth-1:0] reset_run_q;
+  logic [OwedWidth-1:0] queue_q;
+  logic restart;
+  logic [OwedWidth-1:0] arrivals;
+  logic emit;
 
   logic full;
   logic allocate;
@@ -66,14 +90,25 @@ module bz_accept_check
   logic [DerandEntries-1:0] gap_expected;
 
   assign reset_n = &rst_ni;
+  assign scope_live = (readout_rst_ni[0] & readout_rst_ni[1]) |
+      (readout_rst_ni[0] & readout_rst_ni[2]) | (readout_rst_ni[1] & readout_rst_ni[2]);
+  assign scope_n = reset_n && scope_live;
 
-  assign full = used_q == UsedWidth'(DerandEntries);
+  // the readout's reset empties the derandomizer at once
+  assign full = scope_live && used_q == UsedWidth'(DerandEntries);
   assign allocate = accept_i && !full;
   assign drop = accept_i && full;
   assign lost = drop && run_q == DropLimit;
   assign nodata = 32'(latency_i) > 32'(count_i);
   assign skipped = head_event_o - expected_q;
 
+  assign remain_after = remain_q - OwedWidth'(record_done_i);
+  assign restart = recovering_q && scope_live;
+  assign arrivals = (restart ? owed_i : '0) + OwedWidth'(lost);
+  assign emit = queue_q != '0 || arrivals != '0;
+
+  // The readout scope of the model restarts in the readout's reset. The expected event
+  // number follows the accepts there, since they take their numbers.
   always_ff @(posedge clk_i or negedge reset_n) begin
     if (!reset_n) begin
       used_q          <= '0;
@@ -87,45 +122,81 @@ module bz_accept_check
       saturated_q     <= 1'b0;
       busy_q          <= 1'b0;
       awaiting_q      <= '0;
+      nodata_q        <= '0;
+      remain_q        <= '0;
+      owed_q          <= '0;
+      recovering_q    <= 1'b0;
+      reset_run_q     <= '0;
+      queue_q         <= '0;
     end else begin
-      used_q <= used_q + UsedWidth'(allocate) - UsedWidth'(free_i);
-
       if (accept_i) accepts_q <= accepts_q + EventNumberWidth'(1);
 
-      if (allocate) begin
-        run_q <= '0;
-      end else if (drop && !lost) begin
-        run_q <= run_q + DropCountWidth'(1);
+      recovering_q <= !scope_live;
+      owed_q <= (restart ? '0 : owed_q) + OwedWidth'(allocate) + OwedWidth'(drop && !lost) -
+          OwedWidth'(record_done_i);
+      if (scope_live) begin
+        reset_run_q <= '0;
+      end else if (reset_run_q != '1) begin
+        reset_run_q <= reset_run_q + RunWidth'(1);
       end
+      queue_q <= queue_q + arrivals - OwedWidth'(emit);
 
-      // lost events sit after the youngest entry and its empty records
-      if (allocate) begin
-        write_pointer_q <= write_pointer_q + DerandIndexWidth'(1);
-        lost_q[write_pointer_q] <= '0;
-      end else if (lost) begin
-        lost_q[write_pointer_q-DerandIndexWidth'(1)] <=
-            lost_q[write_pointer_q-DerandIndexWidth'(1)] + EventNumberWidth'(1);
-      end
+      if (!scope_live) begin
+        used_q          <= '0;
+        expected_q      <= accepts_q + EventNumberWidth'(accept_i);
+        write_pointer_q <= '0;
+        read_pointer_q  <= '0;
+        head_lost_q     <= '0;
+        lost_q          <= '0;
+        run_q           <= '0;
+        saturated_q     <= 1'b0;
+        busy_q          <= 1'b0;
+        awaiting_q      <= '0;
+        nodata_q        <= '0;
+        remain_q        <= '0;
+      end else begin
+        used_q <= used_q + UsedWidth'(allocate) - UsedWidth'(free_i);
 
-      // a record and its empty records leave together in this model
-      if (pop_i) begin
-        read_pointer_q <= read_pointer_q + DerandIndexWidth'(1);
-        expected_q <= head_event_o + EventNumberWidth'(1) + EventNumberWidth'(head_drops_o);
-        saturated_q <= head_drops_o == DropLimit;
-        head_lost_q <= lost_q[read_pointer_q];
-      end
+        if (allocate) begin
+          run_q <= '0;
+        end else if (drop && !lost) begin
+          run_q <= run_q + DropCountWidth'(1);
+        end
 
-      if (pop_i) begin
-        busy_q <= 1'b1;
-      end else if (free_i) begin
-        busy_q <= 1'b0;
-      end
+        // lost events sit after the youngest entry and its empty records
+        if (allocate) begin
+          write_pointer_q <= write_pointer_q + DerandIndexWidth'(1);
+          lost_q[write_pointer_q] <= '0;
+          nodata_q[write_pointer_q] <= nodata;
+        end else if (lost) begin
+          lost_q[write_pointer_q-DerandIndexWidth'(1)] <=
+              lost_q[write_pointer_q-DerandIndexWidth'(1)] + EventNumberWidth'(1);
+        end
 
-      for (int e = 0; e < DerandEntries; e++) begin
-        if (copy_valid_o && copy_entry_o == DerandIndexWidth'(e)) begin
-          awaiting_q[e] <= 1'b1;
-        end else if (copy_done_i && copy_done_entry_i == DerandIndexWidth'(e)) begin
-          awaiting_q[e] <= 1'b0;
+        // a record and its empty records leave together in this model
+        if (pop_i) begin
+          read_pointer_q <= read_pointer_q + DerandIndexWidth'(1);
+          expected_q <= head_event_o + EventNumberWidth'(1) + EventNumberWidth'(head_drops_o);
+          saturated_q <= head_drops_o == DropLimit;
+          head_lost_q <= lost_q[read_pointer_q];
+          remain_q <= remain_after + OwedWidth'(head_drops_o) + OwedWidth'(1);
+        end else begin
+          remain_q <= remain_after;
+        end
+
+        if (pop_i) begin
+          busy_q <= 1'b1;
+        end else if (free_i) begin
+          busy_q <= 1'b0;
+        end
+
+        for (int e = 0; e < DerandEntries; e++) begin
+          if (copy_valid_o && copy_entry_o == DerandIndexWidth'(e)) begin
+            awaiting_q[e] <= 1'b1;
+          end else if (copy_done_i && copy_done_entry_i == DerandIndexWidth'(e)) begin
+            awaiting_q[e] <= 1'b0;
+            if (copy_cut_i) nodata_q[e] <= 1'b1;
+          end
         end
       end
     end
@@ -162,75 +233,120 @@ module bz_accept_check
   // derandomizer copies and serializer records, assumed
   m_copy_done :
   assume property (@(posedge clk_i) disable iff (!reset_n)
-                   !copy_done_i || awaiting_q[copy_done_entry_i]);
+                   !copy_done_i || (scope_live && awaiting_q[copy_done_entry_i]));
+
+  m_copy_cut :
+  assume property (@(posedge clk_i) disable iff (!reset_n) !copy_cut_i || copy_done_i);
 
   m_pop :
   assume property (@(posedge clk_i) disable iff (!reset_n)
-                   !pop_i || (head_valid_o && (!busy_q || free_i)));
+                   !pop_i || (scope_live && head_valid_o && (!busy_q || free_i) &&
+                              remain_after == '0));
 
   m_free :
-  assume property (@(posedge clk_i) disable iff (!reset_n) !free_i || busy_q);
+  assume property (@(posedge clk_i) disable iff (!reset_n) !free_i || (scope_live && busy_q));
+
+  m_record_done :
+  assume property (@(posedge clk_i) disable iff (!reset_n)
+                   !record_done_i || (scope_live && remain_q != '0));
+
+  // a readout recovery holds the scope in reset for at most four cycles
+  m_recovery_length :
+  assume property (@(posedge clk_i) disable iff (!reset_n)
+                   scope_live || reset_run_q < RunWidth'(RecoveryCycles));
 
   // occupancy and the decision
   a_throttle :
-  assert property (@(posedge clk_i) disable iff (!reset_n) throttle_o == full);
+  assert property (@(posedge clk_i) disable iff (!scope_n) throttle_o == full);
+
+  a_held :
+  assert property (@(posedge clk_i) disable iff (!scope_n) held_o == (used_q != '0));
 
   a_dropped :
-  assert property (@(posedge clk_i) disable iff (!reset_n) dropped_o == drop);
-
-  a_lost :
-  assert property (@(posedge clk_i) disable iff (!reset_n) lost_o == lost);
+  assert property (@(posedge clk_i) disable iff (!scope_n) dropped_o == drop);
 
   a_copy :
-  assert property (@(posedge clk_i) disable iff (!reset_n) copy_valid_o == (allocate && !nodata));
+  assert property (@(posedge clk_i) disable iff (!scope_n) copy_valid_o == (allocate && !nodata));
 
   a_copy_idle :
-  assert property (@(posedge clk_i) disable iff (!reset_n)
+  assert property (@(posedge clk_i) disable iff (!scope_n)
                    !allocate || (!pending_i[write_pointer_i] &&
                                  !awaiting_q[write_pointer_i] &&
                                  !(busy_q && write_pointer_i == popped)));
 
   // records in order, each skipping exactly the lost events before it
   a_record_order :
-  assert property (@(posedge clk_i) disable iff (!reset_n) !pop_i || skipped == head_lost_q);
+  assert property (@(posedge clk_i) disable iff (!scope_n) !pop_i || skipped == head_lost_q);
 
   // queue state against the model
   a_used :
-  assert property (@(posedge clk_i) disable iff (!reset_n) used_i == used_q && full_i == full);
+  assert property (@(posedge clk_i) disable iff (!scope_n) used_i == used_q && full_i == full);
 
   a_used_range :
-  assert property (@(posedge clk_i) disable iff (!reset_n)
+  assert property (@(posedge clk_i) disable iff (!scope_n)
                    used_q <= UsedWidth'(DerandEntries) && (!busy_q || used_q != '0));
 
   a_event_number :
   assert property (@(posedge clk_i) disable iff (!reset_n) event_number_i == accepts_q);
 
   a_pending :
-  assert property (@(posedge clk_i) disable iff (!reset_n)
+  assert property (@(posedge clk_i) disable iff (!scope_n)
                    pending_i == pending_expected &&
                    write_pointer_i == read_pointer_i + DerandIndexWidth'(pending_count));
 
   a_ready :
-  assert property (@(posedge clk_i) disable iff (!reset_n)
+  assert property (@(posedge clk_i) disable iff (!scope_n)
                    awaiting_q == (pending_i & ~ready_i) && (nodata_i & pending_i & ~ready_i) == '0);
 
+  a_nodata :
+  assert property (@(posedge clk_i) disable iff (!scope_n)
+                   (pending_i & (nodata_i ^ nodata_q)) == '0);
+
   a_youngest_drops :
-  assert property (@(posedge clk_i) disable iff (!reset_n) drops_i[youngest] == run_q);
+  assert property (@(posedge clk_i) disable iff (!scope_n) drops_i[youngest] == run_q);
 
   a_chain :
-  assert property (@(posedge clk_i) disable iff (!reset_n)
+  assert property (@(posedge clk_i) disable iff (!scope_n)
                    gap_allowed == '1 && gap_expected == '1 && head_gap == head_lost_q &&
                    (head_gap == '0 || saturated_q));
 
   a_pointers :
-  assert property (@(posedge clk_i) disable iff (!reset_n)
+  assert property (@(posedge clk_i) disable iff (!scope_n)
                    write_pointer_i == write_pointer_q && read_pointer_i == read_pointer_q);
+
+  // Records owed: accepts that took an entry or counted a drop, less trailers sent,
+  // handed to the lost queue in the first cycle after a readout recovery. That they equal
+  // the records the entries and the serializer still hold is checked in simulation by
+  // bz_readout, because the sum over the entries keeps the induction from finishing.
+  a_recovering :
+  assert property (@(posedge clk_i) disable iff (!reset_n) recovering_i == recovering_q);
+
+  a_owed :
+  assert property (@(posedge clk_i) disable iff (!reset_n) owed_i == owed_q);
+
+  a_restart_empty :
+  assert property (@(posedge clk_i) disable iff (!reset_n)
+                   !restart || (remain_q == '0 && used_q == '0 && !busy_q));
+
+  a_run_range :
+  assert property (@(posedge clk_i) disable iff (!reset_n)
+                   reset_run_q <= RunWidth'(RecoveryCycles) &&
+                   (scope_live || recovering_q || reset_run_q == '0));
+
+  a_remain_range :
+  assert property (@(posedge clk_i) disable iff (!reset_n) remain_q <= OwedWidth'(EntryRecords));
+
+  // lost records: one per cycle until the queue is empty, none dropped
+  a_lost_queue :
+  assert property (@(posedge clk_i) disable iff (!reset_n)
+                   lost_queue_i == queue_q && lost_o == emit);
 
 endmodule
 
 bind bz_accept_ctrl bz_accept_check u_accept_check (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
+    .readout_rst_ni(readout_rst_ni),
     .accept_i(accept_i),
     .count_i(count_i),
     .latency_i(latency_i),
@@ -238,19 +354,25 @@ bind bz_accept_ctrl bz_accept_check u_accept_check (
     .copy_entry_o(copy_entry_o),
     .copy_done_i(copy_done_i),
     .copy_done_entry_i(copy_done_entry_i),
+    .copy_cut_i(copy_cut_i),
     .head_valid_o(head_valid_o),
     .head_event_o(head_event_o),
     .head_drops_o(head_drops_o),
     .pop_i(pop_i),
     .free_i(free_i),
+    .record_done_i(record_done_i),
     .throttle_o(throttle_o),
+    .held_o(held_o),
     .dropped_o(dropped_o),
     .lost_o(lost_o),
     .write_pointer_i(queue_q.write_pointer),
     .read_pointer_i(queue_q.read_pointer),
     .used_i(queue_q.used),
     .full_i(queue_q.full),
-    .event_number_i(queue_q.event_number),
+    .event_number_i(event_number_q),
+    .recovering_i(owed_q.recovering),
+    .owed_i(owed_q.count),
+    .lost_queue_i(lost_q),
     .pending_i({
       descriptor_q[7].pending,
       descriptor_q[6].pending,

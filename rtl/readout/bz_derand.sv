@@ -13,6 +13,7 @@ module bz_derand
     input  rd_rsp_t                        rd_rsp_i,
     output logic                           copy_done_o,
     output logic    [DerandIndexWidth-1:0] copy_done_entry_o,
+    output logic                           copy_cut_o,
     input  logic    [DerandIndexWidth-1:0] fetch_entry_i,
     input  logic    [      PhaseWidth-1:0] fetch_quarter_i,
     input  logic                           read_valid_i,
@@ -46,6 +47,7 @@ module bz_derand
   logic [Rows-1:0] written_all;
   logic write_data;
   logic write_meta;
+  logic cut;
 
   logic [DerandEntries-1:0][Quarters-1:0][LbRowWidth-1:0] data_rows;
   logic [DerandEntries-1:0][MetaCodeWidth-1:0] meta_rows;
@@ -69,8 +71,14 @@ module bz_derand
   assign arriving = {write_meta, Quarters'(write_data) << rd_rsp_i.quarter};
   assign written_all = copy_q.written | arriving;
 
-  assign copy_done_o = copy_q.copying && written_all == '1;
+  // A grid recovery that resets the buffer's read side loses the rows still to come. The
+  // buffer then sends a cut, and a copy still missing rows when the next request leaves
+  // is cut as well, because a grid recovery can fall between the two.
+  assign cut = copy_q.copying && (rd_rsp_i.cut || (copy_q.request && written_all != '1));
+
+  assign copy_done_o = copy_q.copying && (written_all == '1 || cut);
   assign copy_done_entry_o = copy_q.entry;
+  assign copy_cut_o = cut;
 
   always_comb begin
     copy_d = copy_q;
@@ -240,10 +248,20 @@ module bz_derand
   assert property (@(posedge clk_i) disable iff (!reset_n)
                    copy_q.copying && !copy_q.request |-> (copy_q.written & arriving) == '0);
 
-  // a new request waits for the previous copy to finish
+  // a new request waits for the previous copy to finish, unless the buffer stopped sending
   a_copy_spacing :
   assert property (@(posedge clk_i) disable iff (!reset_n)
-                   copy_q.request && copy_q.copying |-> copy_done_o);
+                   copy_q.request && copy_q.copying && written_all != '1 |->
+                   !rd_rsp_i.valid && !rd_rsp_i.meta_valid);
+
+  // the buffer cuts only a copy that is still missing rows, and sends nothing after it
+  a_cut_in_copy :
+  assert property (@(posedge clk_i) disable iff (!reset_n)
+                   rd_rsp_i.cut |-> copy_q.copying && written_all != '1 &&
+                   !rd_rsp_i.valid && !rd_rsp_i.meta_valid);
+
+  cov_copy_cut :
+  cover property (@(posedge clk_i) disable iff (!reset_n) copy_cut_o);
 `endif
 
 endmodule

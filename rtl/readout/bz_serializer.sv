@@ -265,7 +265,7 @@ module bz_serializer
               serial_d.corrected = 1'b0;
             end else begin
               read_meta_valid_o = 1'b1;
-              word_data = {RecData, meta.raw_suspect, meta.empty, 2'b0, head_event_i};
+              word_data = {RecData, meta.raw_suspect, meta.empty, meta.unsync, 1'b0, head_event_i};
               serial_d.kind = KindData;
               serial_d.meta_uncorrectable = meta_double;
               serial_d.corrected = meta_single;
@@ -433,6 +433,26 @@ module bz_serializer
   assert property (@(posedge clk_i) disable iff (!reset_n)
                    serial_q.kind == KindData |-> serial_q.word >= TagWord &&
                    serial_q.word <= TrailerWord);
+
+  // records still to finish: the one under way and the empty records after it
+  logic [OwedWidth-1:0] records_left;
+
+  assign records_left = OwedWidth'(serial_q.drops) +
+      OwedWidth'(serial_q.kind != KindNone || link_q.last);
+
+  // after a reset, also the readout's own, the link starts with a header
+  logic open_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!reset_n) begin
+      open_q <= 1'b0;
+    end else if (transfer) begin
+      open_q <= !ro_last_o;
+    end
+  end
+
+  a_header_first :
+  assert property (@(posedge clk_i) disable iff (!reset_n) ro_valid_o |-> ro_first_o == !open_q);
 
   cov_record_data :
   cover property (@(posedge clk_i) disable iff (!reset_n)

@@ -17,6 +17,13 @@ module tb_readout;
 
   logic clk = 1'b0;
   logic [2:0] rst_n = 3'b000;
+  logic [2:0] recover_readout_n = 3'b111;
+  logic [2:0] recover_grid_n = 3'b111;
+  logic [2:0] readout_rst_n;
+  logic [2:0] grid_rst_n;
+  logic [2:0] read_rst_n;
+  bit readout_hold = 1'b0;
+  bit grid_hold = 1'b0;
   int unsigned cycle = 0;
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -39,15 +46,29 @@ module tb_readout;
   bz_events_t lb_events;
   bz_events_t ro_events;
   logic throttle;
+  logic held;
   logic ro_valid;
   logic ro_ready;
   logic ro_first;
   logic ro_last;
   logic [RoWidth-1:0] ro_data;
 
+  // Recovery lines as the watchdog drives them: a flop per copy, ANDed with the hard
+  // reset, so they fall and rise on a clock edge.
+  always @(posedge clk) begin
+    recover_readout_n <= readout_hold ? 3'b000 : 3'b111;
+    recover_grid_n <= grid_hold ? 3'b000 : 3'b111;
+  end
+
+  assign readout_rst_n = rst_n & recover_readout_n;
+  assign grid_rst_n = rst_n & recover_grid_n;
+  assign read_rst_n = rst_n & recover_grid_n & recover_readout_n;
+
   bz_latency_buffer u_lb (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .grid_rst_ni (grid_rst_n),
+      .read_rst_ni (read_rst_n),
       .slot_i      (slot),
       .lb_wr_i     (lb_wr),
       .lb_meta_wr_i(lb_meta_wr),
@@ -57,20 +78,22 @@ module tb_readout;
   );
 
   bz_readout u_ro (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .slot_i    (slot),
-      .cmd_i     (cmd),
-      .cfg_i     (cfg),
-      .rd_req_o  (rd_req),
-      .rd_rsp_i  (rd_rsp),
-      .throttle_o(throttle),
-      .ro_valid_o(ro_valid),
-      .ro_ready_i(ro_ready),
-      .ro_first_o(ro_first),
-      .ro_last_o (ro_last),
-      .ro_data_o (ro_data),
-      .events_o  (ro_events)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .readout_rst_ni(readout_rst_n),
+      .slot_i        (slot),
+      .cmd_i         (cmd),
+      .cfg_i         (cfg),
+      .rd_req_o      (rd_req),
+      .rd_rsp_i      (rd_rsp),
+      .throttle_o    (throttle),
+      .held_o        (held),
+      .ro_valid_o    (ro_valid),
+      .ro_ready_i    (ro_ready),
+      .ro_first_o    (ro_first),
+      .ro_last_o     (ro_last),
+      .ro_data_o     (ro_data),
+      .events_o      (ro_events)
   );
 
   function automatic void check(input bit ok, input string what);
@@ -104,6 +127,7 @@ module tb_readout;
     bz_meta_t meta;
     logic [3:0] flags;
     int unsigned drops;
+    int unsigned decision_cycle;
   endclass
 
   // slot grid and stimulus
@@ -116,8 +140,9 @@ module tb_readout;
   int accept_mode = 0;  // 0 none, 1 random, 2 every slot, 3 listed slots
   int accept_percent = 0;
   bit accept_at[int];
-  int ready_mode = 1;  // 0 low, 1 high, 2 random
+  int ready_mode = 1;  // 0 low, 1 high, 2 random, 3 only after valid
   int ready_percent = 100;
+  bit valid_waiting = 1'b0;
 
   // flips applied in phase 0 of the accepting slot: data row bits per quarter and metadata bits
   int inject_data_quarter[int][$];
@@ -152,6 +177,30 @@ module tb_readout;
   int unsigned seen_mismatch = 0;
   int unsigned seen_lb_events = 0;
   bit in_reset = 1'b1;
+
+  // Readout recovery: the records owed when it starts, and the accepts in its reset
+  // cycles, go to the lost queue in its first cycle after the release. Lost drops join
+  // the same queue, which sends one lost_record event per cycle.
+  bit readout_live_before = 1'b1;
+  int unsigned owed_at_recovery = 0;
+  int unsigned empties_at_recovery = 0;
+  int unsigned lost_queue = 0;
+  int unsigned expect_lost_drops = 0;
+  int unsigned expect_lost_owed = 0;
+  int unsigned empties_lost = 0;
+  int unsigned recoveries = 0;
+  int unsigned first_event_after = 0;
+  bit first_record_pending = 1'b0;
+  int unsigned first_record_checked = 0;
+  int unsigned accepts_in_recovery = 0;
+
+  // grid recovery: cut pulses seen and the entries it turned into no-data records
+  localparam int unsigned CopyCycles = 5;
+  bit grid_live_before = 1'b1;
+  bit cut_owed = 1'b0;
+  int unsigned cuts_seen = 0;
+  int unsigned cut_entries = 0;
+  int unsigned held_errors = 0;
 
   function automatic int grid_slot();
     return int'(grid_cycle / 4);
@@ -200,7 +249,14 @@ module tb_readout;
       build_trailer(4'h0);
       last_data_word = 1;
     end else begin
-      header = {RecData, current.meta.raw_suspect, current.meta.empty, 2'b00, 24'(last_event)};
+      header = {
+        RecData,
+        current.meta.raw_suspect,
+        current.meta.empty,
+        current.meta.unsync,
+        1'b0,
+        24'(last_event)
+      };
       words.push_back(header);
       words.push_back({current.meta.crossing, current.meta.period_low, 17'h0});
       for (int k = 0; k < 24; k++) words.push_back(current.data[32*k+:32]);
@@ -226,6 +282,15 @@ module tb_readout;
       if (!next_record()) begin
         check(1'b0, $sformatf("unexpected record word %08h", data));
         return 1'b0;
+      end
+      if (first_record_pending) begin
+        first_record_pending = 1'b0;
+        first_record_checked++;
+        check(words[0][23:0] == first_event_after[23:0], $sformatf(
+              "first record after the recovery has event %0d, expected %0d",
+              words[0][23:0],
+              first_event_after
+              ));
       end
     end
     check(first == (word_position == 0), $sformatf(
@@ -262,6 +327,7 @@ module tb_readout;
       entry.target_slot = accept_slot - latency;
       entry.drops = 0;
       entry.flags = 4'h0;
+      entry.decision_cycle = cycle;
       if (latency > count) begin
         entry.kind = KindNoData;
       end else begin
@@ -275,9 +341,81 @@ module tb_readout;
       used++;
     end else begin
       expect_dropped++;
-      if (youngest.drops == DropLimit) expect_lost++;
-      else youngest.drops++;
+      if (youngest.drops == DropLimit) begin
+        expect_lost++;
+        expect_lost_drops++;
+        lost_queue++;
+      end else begin
+        youngest.drops++;
+      end
     end
+  endfunction
+
+  // first reset cycle of a readout recovery: count what is owed and forget it
+  function automatic void start_recovery();
+    int unsigned owed;
+    int unsigned empties;
+    owed = 0;
+    empties = 0;
+    foreach (pending[i]) begin
+      owed += 1 + pending[i].drops;
+      empties += pending[i].drops;
+    end
+    if (word_position < words.size()) begin
+      owed++;
+      if (record_kind == KindEmpty) empties++;
+    end
+    owed += empties_left;
+    empties += empties_left;
+    if (current != null) begin
+      owed += current.drops;
+      empties += current.drops;
+    end
+    owed_at_recovery = owed;
+    empties_at_recovery = empties;
+    recoveries++;
+    cut_owed = 1'b0;
+
+    pending.delete();
+    youngest = null;
+    current = null;
+    used = 0;
+    empties_left = 0;
+    words.delete();
+    word_position = 0;
+    record_kind = KindEmpty;
+  endfunction
+
+  // first cycle after the release
+  function automatic void end_recovery();
+    lost_queue += owed_at_recovery;
+    expect_lost += owed_at_recovery;
+    expect_lost_owed += owed_at_recovery;
+    empties_lost += empties_at_recovery;
+    first_event_after = next_event;
+    first_record_pending = 1'b1;
+    $display("readout recovery released at cycle %0d: %0d records owed, %0d of them empty", cycle,
+             owed_at_recovery, empties_at_recovery);
+    owed_at_recovery = 0;
+    empties_at_recovery = 0;
+  endfunction
+
+  // First reset cycle of a grid recovery. A copy whose last rows were due in this cycle
+  // or later is lost, so its entry sends a no-data record, and the buffer owes a cut.
+  function automatic void start_grid_recovery();
+    foreach (pending[i]) begin
+      if (pending[i].kind == KindData && pending[i].decision_cycle + CopyCycles >= cycle) begin
+        pending[i].kind = KindNoData;
+        cut_entries++;
+        cut_owed = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void take_cut();
+    cuts_seen++;
+    check(cut_owed, "cut without a copy lost to the grid recovery");
+    cut_owed = 1'b0;
   endfunction
 
   // expected effect of the deposited flips, per codeword
@@ -367,6 +505,7 @@ module tb_readout;
     logic last_now;
     logic [31:0] data_now;
     logic throttle_now;
+    logic held_now;
     bit accept_now;
     int s;
     int p;
@@ -379,6 +518,7 @@ module tb_readout;
     last_now = ro_last;
     data_now = ro_data;
     throttle_now = throttle;
+    held_now = held;
 
     slot = '0;
     cmd = '0;
@@ -409,6 +549,7 @@ module tb_readout;
         meta.period_low = PeriodLowWidth'((s / 4096) % 8);
         meta.empty = ($urandom % 8) == 0;
         meta.raw_suspect = ($urandom % 8) == 0;
+        meta.unsync = ($urandom % 4) == 0;
         metas[s] = meta;
         if (frames.exists(s - 300)) begin
           frames.delete(s - 300);
@@ -443,12 +584,18 @@ module tb_readout;
     case (ready_mode)
       0: ro_ready = 1'b0;
       1: ro_ready = 1'b1;
+      // the receiver answers a word it saw in the cycle before
+      3: ro_ready = valid_waiting;
       default: ro_ready = ($urandom % 100) < ready_percent;
     endcase
     if (in_reset) ro_ready = 1'b0;
+    valid_waiting = valid_now && !ro_ready;
 
     #0.5;
     if (!in_reset) begin
+      bit readout_live;
+      bit lost_expected;
+
       seen_dropped += ro_events.dropped_accept;
       seen_lost += ro_events.lost_record;
       seen_corrected += ro_events.buffer_corrected;
@@ -464,14 +611,47 @@ module tb_readout;
       check(ro_events.accept == 1'b0 && ro_events.suspect_frame == 1'b0,
             "readout drives an event it does not own");
 
-      // throttle is the occupancy in this cycle
+      // readout recovery: the model loses its state in the first reset cycle and hands
+      // the records owed to the lost queue in the first cycle after the release
+      readout_live = recover_readout_n == 3'b111;
+      if (!readout_live && readout_live_before) start_recovery();
+      if (readout_live && !readout_live_before) end_recovery();
+      readout_live_before = readout_live;
+
+      // throttle and held are the occupancy in this cycle
       check(throttle_now == (used == DerandEntries), $sformatf(
             "throttle_o %0b with %0d entries in use", throttle_now, used));
+      if (held_now != (used != 0)) held_errors++;
+      check(held_now == (used != 0), $sformatf("held_o %0b with %0d entries in use", held_now, used
+            ));
       check(ro_events.dropped_accept == (accept_now && used == DerandEntries),
             "dropped_accept event out of step with the model");
 
-      if (accept_now) accept(s);
+      if (accept_now && readout_live) accept(s);
+      if (accept_now && !readout_live) begin
+        // the accept takes its number, and its record is owed and lost
+        next_event = (next_event + 1) % (1 << EventNumberWidth);
+        owed_at_recovery++;
+        accepts_in_recovery++;
+      end
+
+      // one lost record per cycle while the queue holds any
+      lost_expected = lost_queue != 0;
+      if (lost_expected) lost_queue--;
+      check(ro_events.lost_record == lost_expected, $sformatf(
+            "lost_record %0b, expected %0b (queue %0d)",
+            ro_events.lost_record,
+            lost_expected,
+            lost_queue
+            ));
+
+      // a cut completes the copy in flight as a no-data record
+      if (recover_grid_n != 3'b111 && grid_live_before) start_grid_recovery();
+      grid_live_before = recover_grid_n == 3'b111;
+      if (rd_rsp.cut) take_cut();
+
       free = 1'b0;
+      if (!readout_live) check(!valid_now, "ro_valid_o during the readout recovery");
       if (valid_now && ro_ready) free = take_word(first_now, last_now, data_now);
       if (free) used--;
     end else begin
@@ -497,12 +677,12 @@ module tb_readout;
       step();
       waited++;
       if (pending.size() == 0 && empties_left == 0 && word_position >= words.size() &&
-          (current == null || current.drops == 0))
+          (current == null || current.drops == 0) && lost_queue == 0)
         break;
     end
     run(40);
     idle = pending.size() == 0 && empties_left == 0 && word_position >= words.size() &&
-        (current == null || current.drops == 0);
+        (current == null || current.drops == 0) && lost_queue == 0;
     what = $sformatf("%s: records left unsent (pending %0d, empties %0d)", name, pending.size(),
                      empties_left);
     check(idle, what);
@@ -522,12 +702,13 @@ module tb_readout;
     );
     check(seen_uncorrectable == expect_uncorrectable, what);
     what = $sformatf(
-        "%s: %0d empty records for %0d counted drops",
+        "%s: %0d empty records for %0d counted drops, %0d of them lost",
         name,
         records_seen[KindEmpty],
-        expect_dropped - expect_lost
+        expect_dropped - expect_lost_drops,
+        empties_lost
     );
-    check(records_seen[KindEmpty] == expect_dropped - expect_lost, what);
+    check(records_seen[KindEmpty] == expect_dropped - expect_lost_drops - empties_lost, what);
     $display("%s: %0d data, %0d no-data, %0d empty records, %0d drops, %0d lost, cycle %0d", name,
              records_seen[KindData], records_seen[KindNoData], records_seen[KindEmpty],
              expect_dropped, expect_lost, cycle);
@@ -550,7 +731,12 @@ module tb_readout;
     empties_left = 0;
     words.delete();
     word_position = 0;
-    record_kind   = KindEmpty;
+    record_kind = KindEmpty;
+    lost_queue = 0;
+    grid_live_before = 1'b1;
+    cut_owed = 1'b0;
+    readout_live_before = 1'b1;
+    first_record_pending = 1'b0;
     run(hold);
     rst_n = 3'b111;
     run(2);
@@ -575,6 +761,14 @@ module tb_readout;
     seen_uncorrectable = 0;
     seen_parity = 0;
     records_seen = '{0, 0, 0};
+    expect_lost_drops = 0;
+    expect_lost_owed = 0;
+    empties_lost = 0;
+    recoveries = 0;
+    cuts_seen = 0;
+    cut_entries = 0;
+    first_record_checked = 0;
+    accepts_in_recovery = 0;
   endfunction
 
   // reference crc against the catalogue check value
@@ -860,6 +1054,289 @@ module tb_readout;
     drain("parity");
   endtask
 
+
+  // the scope line low for four cycles from the next clock edge
+  task automatic readout_recovery();
+    int unsigned low;
+    readout_hold = 1'b1;
+    low = 0;
+    repeat (RecoveryCycles) begin
+      step();
+      if (readout_rst_n == 3'b000) low++;
+    end
+    readout_hold = 1'b0;
+    step();
+    check(low == RecoveryCycles && readout_rst_n == 3'b111, $sformatf(
+          "readout line low for %0d cycles", low));
+  endtask
+
+  // Grid recovery as the timing unit sees it: no slot from the first reset cycle, then a
+  // new lock with slot 0 some cycles after the release.
+  task automatic grid_recovery(input int idle);
+    grid_hold = 1'b1;
+    grid_on = 1'b0;
+    run(RecoveryCycles);
+    grid_hold = 1'b0;
+    run(idle);
+    grid_cycle = 0;
+    grid_on = 1'b1;
+  endtask
+
+  // wait for the link to be in the middle of a data record
+  task automatic wait_mid_record(input string name);
+    int waited;
+    waited = 0;
+    while (!(ro_valid && !ro_first && !ro_last && record_kind == KindData && word_position > 3 &&
+             word_position < 20) && waited < 4000) begin
+      step();
+      waited++;
+    end
+    check(waited < 4000, $sformatf("%s: no data record under way", name));
+  endtask
+
+  // readout recovery in the middle of a record, with traffic on both sides of it
+  task automatic test_recovery_mid_record(input string name, input int receiver);
+    int unsigned lost_before;
+    clear_counts();
+    latency = 64;
+    accept_mode = 1;
+    accept_percent = 40;
+    ready_mode = receiver;
+    ready_percent = 60;
+    run(800);
+    wait_mid_record(name);
+
+    // an accept in every slot, so exactly one acts in the reset cycles
+    accept_mode = 2;
+    lost_before = seen_lost;
+    readout_recovery();
+    check(!ro_valid || ro_first, $sformatf("%s: the link restarts with a header", name));
+    accept_mode = 1;
+    accept_percent = 30;
+    run(600);
+    drain(name);
+
+    check(recoveries == 1 && expect_lost_owed >= 2 && accepts_in_recovery == 1, $sformatf(
+          "%s: %0d records owed, %0d accepts in the reset", name, expect_lost_owed,
+          accepts_in_recovery));
+    check(seen_lost - lost_before == expect_lost_owed, $sformatf(
+          "%s: %0d lost events for %0d records owed",
+          name,
+          seen_lost - lost_before,
+          expect_lost_owed
+          ));
+    check(first_record_checked == 1, $sformatf("%s: no record after the recovery", name));
+  endtask
+
+  // readout recovery with every entry held and drops counted on the youngest
+  task automatic test_recovery_full(input int drops);
+    int unsigned base_event;
+    int unsigned lost_cycles;
+    int unsigned first_lost;
+    int unsigned last_lost;
+    clear_counts();
+    latency = 64;
+    ready_mode = 0;
+    base_event = next_event;
+    accept_mode = 3;
+    accept_at.delete();
+    for (int i = 0; i < DerandEntries + drops; i++) accept_at[grid_slot()+2+i] = 1;
+    run(4 * (DerandEntries + drops + 4));
+    accept_mode = 0;
+    check(used == DerandEntries && youngest != null && youngest.drops == drops, $sformatf(
+          "full recovery: %0d entries in use, %0d drops on the youngest",
+          used,
+          youngest == null ? 0 : youngest.drops
+          ));
+    check(throttle && held && ro_valid, "full recovery: stalled with every entry held");
+
+    readout_recovery();
+    check(expect_lost_owed == DerandEntries + drops, $sformatf(
+          "full recovery: %0d records owed, expected %0d", expect_lost_owed, DerandEntries + drops
+          ));
+
+    // the lost events follow the release without a gap
+    lost_cycles = 0;
+    first_lost = 0;
+    last_lost = 0;
+    for (int i = 0; i < DerandEntries + drops + 20; i++) begin
+      step();
+      if (ro_events.lost_record) begin
+        if (lost_cycles == 0) first_lost = cycle;
+        last_lost = cycle;
+        lost_cycles++;
+      end
+    end
+    check(lost_cycles == DerandEntries + drops - 1 && last_lost - first_lost == lost_cycles - 1,
+          $sformatf(
+          "full recovery: %0d lost events after the first, cycles %0d to %0d",
+          lost_cycles,
+          first_lost,
+          last_lost
+          ));
+    check(!throttle && !held && !ro_valid, "full recovery: idle after the recovery");
+
+    ready_mode = 1;
+    accept_mode = 3;
+    accept_at.delete();
+    accept_at[grid_slot()+2] = 1;
+    accept_at[grid_slot()+3] = 1;
+    run(4 * 6);
+    drain("full recovery");
+    check(
+        first_record_checked == 1 && first_event_after ==
+          (base_event + DerandEntries + drops) % (1 << EventNumberWidth),
+        $sformatf(
+        "full recovery: first event after the recovery %0d, expected %0d",
+        first_event_after,
+        base_event + DerandEntries + drops
+        ));
+    check(seen_lost == DerandEntries + drops, $sformatf("full recovery: %0d lost events", seen_lost
+          ));
+  endtask
+
+  // a second recovery while the lost queue still drains, and a hard reset after it
+  task automatic test_recovery_repeat();
+    clear_counts();
+    latency = 64;
+    ready_mode = 0;
+    accept_mode = 2;
+    run(4 * (DerandEntries + 200));
+    readout_recovery();
+    run(60);
+    readout_recovery();
+    check(lost_queue > 100, $sformatf("repeat: %0d lost records still queued", lost_queue));
+    ready_mode = 2;
+    ready_percent = 50;
+    accept_mode = 1;
+    accept_percent = 30;
+    run(400);
+    drain("repeat");
+    check(recoveries == 2 && seen_lost == expect_lost_owed, $sformatf(
+          "repeat: %0d lost events for %0d records owed", seen_lost, expect_lost_owed));
+  endtask
+
+  // Grid recovery with a copy in flight: the buffer cuts it and the entry sends a no-data
+  // record with its own event number, while the records already held leave unchanged.
+  task automatic test_grid_cut(input int reset_delay);
+    int base;
+    int waited;
+    clear_counts();
+    latency = 40;
+    ready_mode = 2;
+    ready_percent = 50;
+    accept_mode = 3;
+    accept_at.delete();
+    base = grid_slot() + 3 + latency;
+    for (int i = 0; i < 4; i++) accept_at[base+i] = 1;
+    waited = 0;
+    while (!(grid_slot() == base + 3 && grid_phase() == 2) && waited < 4 * (latency + 10)) begin
+      step();
+      waited++;
+    end
+    // the last decision was in the step before, so its copy starts with this edge
+    repeat (reset_delay) step();
+    accept_at.delete();
+    grid_recovery(7);
+
+    // after the relock, a slot below L has no data and slot L reads slot 0
+    accept_at[3] = 1;
+    accept_at[latency] = 1;
+    accept_at[latency+1] = 1;
+    run(4 * (latency + 4));
+    drain($sformatf("grid cut %0d", reset_delay));
+    // a reset in the request cycle also takes the last row of the copy before
+    check(cuts_seen == 1 && cut_entries == (reset_delay == 0 ? 2 : 1), $sformatf(
+          "grid cut %0d: %0d cuts, %0d entries cut", reset_delay, cuts_seen, cut_entries));
+    check(records_seen[KindData] == 6 - cut_entries && records_seen[KindNoData] == 1 + cut_entries,
+          $sformatf(
+          "grid cut %0d: %0d data and %0d no-data records",
+          reset_delay,
+          records_seen[KindData],
+          records_seen[KindNoData]
+          ));
+  endtask
+
+  // grid recovery long after the last copy: nothing is cut
+  task automatic test_grid_no_cut();
+    int base;
+    clear_counts();
+    latency = 40;
+    ready_mode = 0;
+    accept_mode = 3;
+    accept_at.delete();
+    base = grid_slot() + 2;
+    accept_at[base] = 1;
+    accept_at[base+1] = 1;
+    run(4 * 6);
+    accept_at.delete();
+    grid_recovery(3);
+    ready_mode = 1;
+    accept_at[1] = 1;
+    run(4 * 4);
+    drain("grid without cut");
+    check(cuts_seen == 0 && records_seen[KindData] == 2 && records_seen[KindNoData] == 1,
+          "grid without cut: held records unchanged and no cut");
+  endtask
+
+  // A readout recovery at once after a grid recovery that cut a copy: the readout loses
+  // its entries, and the buffer sends no cut.
+  task automatic test_grid_then_readout();
+    int base;
+    int waited;
+    clear_counts();
+    latency = 40;
+    ready_mode = 0;
+    accept_mode = 3;
+    accept_at.delete();
+    base = grid_slot() + 3 + latency;
+    for (int i = 0; i < 3; i++) accept_at[base+i] = 1;
+    waited = 0;
+    while (!(grid_slot() == base + 2 && grid_phase() == 2) && waited < 4 * (latency + 10)) begin
+      step();
+      waited++;
+    end
+    step();
+    accept_at.delete();
+    grid_hold = 1'b1;
+    grid_on = 1'b0;
+    run(RecoveryCycles);
+    grid_hold = 1'b0;
+    readout_hold = 1'b1;
+    run(RecoveryCycles);
+    readout_hold = 1'b0;
+    run(3);
+    grid_cycle = 0;
+    grid_on = 1'b1;
+
+    ready_mode = 1;
+    accept_at[latency] = 1;
+    run(4 * (latency + 4));
+    drain("grid then readout");
+    check(cuts_seen == 0 && cut_entries == 1 && recoveries == 1 && expect_lost_owed == 3, $sformatf(
+          "grid then readout: %0d cuts, %0d records owed", cuts_seen, expect_lost_owed));
+    check(records_seen[KindData] == 1 && records_seen[KindNoData] == 0 && first_record_checked == 1,
+          "grid then readout: one data record after the relock");
+  endtask
+
+  // header bit 25 follows the metadata of each data record
+  task automatic test_unsync_bit();
+    int unsigned flagged;
+    clear_counts();
+    latency = 32;
+    ready_mode = 1;
+    accept_mode = 1;
+    accept_percent = 12;
+    flagged = 0;
+    for (int i = 0; i < 4 * 400; i++) begin
+      step();
+      if (ro_valid && ro_ready && ro_first && ro_data[31:28] == RecData && ro_data[25]) flagged++;
+    end
+    drain("unsync bit");
+    check(flagged >= 3 && flagged < records_seen[KindData], $sformatf(
+          "unsync bit: %0d of %0d data records flagged", flagged, records_seen[KindData]));
+  endtask
+
   initial begin
     cfg = '0;
     slot = '0;
@@ -880,8 +1357,22 @@ module tb_readout;
     test_select_upset();
     test_parity();
     test_reset_traffic();
+    test_unsync_bit();
+    test_recovery_mid_record("recovery mid-record, ready high", 1);
+    test_recovery_mid_record("recovery mid-record, ready after valid", 3);
+    test_recovery_mid_record("recovery mid-record, ready random", 2);
+    test_recovery_full(300);
+    test_recovery_repeat();
+    test_grid_no_cut();
+    test_grid_cut(1);
+    test_grid_cut(3);
+    test_grid_cut(0);
+    test_grid_then_readout();
+    check_mismatch_free("recoveries");
     test_lost_records();
     check_mismatch_free("all");
+    check(held_errors == 0, $sformatf(
+          "held_o differed from the entries in use in %0d cycles", held_errors));
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0 || checks < 10000) $fatal(1, "TEST FAILED with %0d errors", errors);
