@@ -38,21 +38,26 @@
 #define BZ_REG_HIST_SETUP 0x62u
 #define BZ_REG_HIST_CTRL 0x63u
 #define BZ_REG_HIST_LAST_SETUP 0x64u
+#define BZ_REG_STICKY3 0x65u
 #define BZ_REG_HIST_LAST_CROSSING 0x66u
 #define BZ_REG_HIST_LAST_PERIOD 0x68u
+#define BZ_REG_WD_COUNTER_BASE 0x6Au
+#define BZ_REG_WATCHDOG 0x6Eu
 #define BZ_REG_HIST_SEQ 0x6Fu
 #define BZ_REG_HIST_BIN(i) (0x70u + 4u * (unsigned)(i))
 #define BZ_REG_HIST_EXCLUDED 0xF0u
 
-/* counters 0 to 21 from 0x20, 22 to 24 from 0x5C */
+/* counters 0 to 21 from 0x20, 22 to 24 from 0x5C, 25 and 26 from 0x6A */
 #define BZ_REG_COUNTER(i) \
-  ((unsigned)(i) < BZ_FIRST_HIST_COUNTER ? BZ_REG_COUNTER_BASE + 2u * (unsigned)(i) \
-                                         : BZ_REG_HIST_COUNTER_BASE + \
-                                               2u * ((unsigned)(i) - BZ_FIRST_HIST_COUNTER))
+  ((unsigned)(i) < BZ_FIRST_HIST_COUNTER \
+       ? BZ_REG_COUNTER_BASE + 2u * (unsigned)(i) \
+       : (unsigned)(i) < BZ_FIRST_WD_COUNTER \
+             ? BZ_REG_HIST_COUNTER_BASE + 2u * ((unsigned)(i) - BZ_FIRST_HIST_COUNTER) \
+             : BZ_REG_WD_COUNTER_BASE + 2u * ((unsigned)(i) - BZ_FIRST_WD_COUNTER))
 
 /* identification values */
 #define BZ_ID_VALUE 0xB2u
-#define BZ_VERSION_VALUE 0x06u
+#define BZ_VERSION_VALUE 0x07u
 
 /* reset values */
 #define BZ_CTRL_RESET 0x00u
@@ -69,6 +74,7 @@
 #define BZ_DEC_CONV_SHIFT_RESET 8u
 #define BZ_SHAPE_RESET 0x07FFu
 #define BZ_HIST_SETUP_RESET 0x40u
+#define BZ_WATCHDOG_RESET 0x1Fu
 
 /* CTRL */
 #define BZ_CTRL_RUN_SHIFT 0u
@@ -103,7 +109,7 @@
 #define BZ_MODE_EITHER 2u
 #define BZ_MODE_BOTH 3u
 
-/* sticky flags, bit n of the 21-bit value STICKY2:STICKY1:STICKY0 */
+/* sticky flags, bit n of the 26-bit value STICKY3:STICKY2:STICKY1:STICKY0 */
 #define BZ_STICKY_TMR 0u
 #define BZ_STICKY_GOLDEN_CORRECTED 1u
 #define BZ_STICKY_GOLDEN_UNCORRECTABLE 2u
@@ -125,10 +131,16 @@
 #define BZ_STICKY_HIST_CORRECTED 18u
 #define BZ_STICKY_HIST_UNCORRECTABLE 19u
 #define BZ_STICKY_HIST_PARITY 20u
-#define BZ_NUM_STICKY 21u
+#define BZ_STICKY_WD_FRAME 21u
+#define BZ_STICKY_WD_LOCK 22u
+#define BZ_STICKY_WD_SCRUB 23u
+#define BZ_STICKY_WD_READOUT 24u
+#define BZ_STICKY_WD_I2C 25u
+#define BZ_NUM_STICKY 26u
 #define BZ_STICKY0_MASK 0xFFu
 #define BZ_STICKY1_MASK 0xFFu
-#define BZ_STICKY2_MASK 0x1Fu
+#define BZ_STICKY2_MASK 0xFFu
+#define BZ_STICKY3_MASK 0x03u
 
 /* SHAPE fields, counts stored minus one, stride stored minus one */
 #define BZ_SHAPE_CONV_FILTERS_SHIFT 0u
@@ -214,8 +226,11 @@
 #define BZ_COUNTER_HIST_CORRECTED 22u
 #define BZ_COUNTER_HIST_UNCORRECTABLE 23u
 #define BZ_COUNTER_HIST_PARITY_HITS 24u
-#define BZ_NUM_COUNTERS 25u
+#define BZ_COUNTER_SEFI_RECOVERIES 25u
+#define BZ_COUNTER_I2C_TIMEOUTS 26u
+#define BZ_NUM_COUNTERS 27u
 #define BZ_FIRST_HIST_COUNTER 22u
+#define BZ_FIRST_WD_COUNTER 25u
 #define BZ_COUNTER_MAX 0xFFFFu
 
 /* HIST_SETUP, written in the configuration state only */
@@ -245,6 +260,23 @@
 #define BZ_HIST_UNCORRECTABLE_MASK 0x80000000u
 #define BZ_HIST_LAST_CROSSING_MASK 0x0FFFu
 #define BZ_HIST_LAST_PERIOD_MASK 0xFFFFu
+
+/* WATCHDOG, monitor enables written in the configuration state only, bits 6:5 read only */
+#define BZ_WATCHDOG_FRAME_SHIFT 0u
+#define BZ_WATCHDOG_FRAME_MASK 0x01u
+#define BZ_WATCHDOG_LOCK_SHIFT 1u
+#define BZ_WATCHDOG_LOCK_MASK 0x02u
+#define BZ_WATCHDOG_SCRUB_SHIFT 2u
+#define BZ_WATCHDOG_SCRUB_MASK 0x04u
+#define BZ_WATCHDOG_READOUT_SHIFT 3u
+#define BZ_WATCHDOG_READOUT_MASK 0x08u
+#define BZ_WATCHDOG_I2C_SHIFT 4u
+#define BZ_WATCHDOG_I2C_MASK 0x10u
+#define BZ_WATCHDOG_ENABLE_MASK 0x1Fu
+#define BZ_WATCHDOG_TAG_UNSYNC_SHIFT 5u
+#define BZ_WATCHDOG_TAG_UNSYNC_MASK 0x20u
+#define BZ_WATCHDOG_RESTORING_SHIFT 6u
+#define BZ_WATCHDOG_RESTORING_MASK 0x40u
 
 /* parameter space of PARAM_ADDR, bit 12 selects the decoder's store */
 #define BZ_PARAM_SPACE_WORDS 8192u

@@ -7,29 +7,30 @@ module bz_regfile
     parameter type ws_rsp_t = bz_ws_rsp_t,
     parameter type ws_status_t = bz_ws_status_t
 ) (
-    input  logic                                             clk_i,
-    input  logic       [              2:0]                   rst_ni,
-    input  reg_req_t                                         reg_req_i,
-    output reg_rsp_t                                         reg_rsp_o,
-    output bz_cfg_t                                          cfg_o,
-    output ws_req_t                                          ws_req_o,
-    input  ws_rsp_t                                          ws_rsp_i,
-    input  ws_status_t                                       ws_status_i,
-    output ws_req_t                                          dec_ws_req_o,
-    input  ws_rsp_t                                          dec_ws_rsp_i,
-    input  ws_status_t                                       dec_ws_status_i,
-    input  logic                                             locked_i,
-    input  logic                                             throttle_i,
-    input  logic                                             training_i,
-    input  logic       [CrossingWidth-1:0]                   snap_crossing_i,
-    input  logic       [  PeriodWidth-1:0]                   snap_period_i,
-    input  logic       [  NumCounters-1:0][CounterWidth-1:0] counters_i,
-    input  logic       [    NumSticky-1:0]                   sticky_i,
-    output logic                                             clear_counters_o,
-    output logic       [    NumSticky-1:0]                   sticky_clear_o,
-    output bz_hist_req_t                                     hist_req_o,
-    input  bz_hist_rsp_t                                     hist_rsp_i,
-    output bz_events_t                                       events_o
+    input  logic                                                clk_i,
+    input  logic          [              2:0]                   rst_ni,
+    input  reg_req_t                                            reg_req_i,
+    output reg_rsp_t                                            reg_rsp_o,
+    output bz_cfg_t                                             cfg_o,
+    output ws_req_t                                             ws_req_o,
+    input  ws_rsp_t                                             ws_rsp_i,
+    input  ws_status_t                                          ws_status_i,
+    output ws_req_t                                             dec_ws_req_o,
+    input  ws_rsp_t                                             dec_ws_rsp_i,
+    input  ws_status_t                                          dec_ws_status_i,
+    input  bz_wd_status_t                                       wd_status_i,
+    input  logic                                                locked_i,
+    input  logic                                                throttle_i,
+    input  logic                                                training_i,
+    input  logic          [CrossingWidth-1:0]                   snap_crossing_i,
+    input  logic          [  PeriodWidth-1:0]                   snap_period_i,
+    input  logic          [  NumCounters-1:0][CounterWidth-1:0] counters_i,
+    input  logic          [    NumSticky-1:0]                   sticky_i,
+    output logic                                                clear_counters_o,
+    output logic          [    NumSticky-1:0]                   sticky_clear_o,
+    output bz_hist_req_t                                        hist_req_o,
+    input  bz_hist_rsp_t                                        hist_rsp_i,
+    output bz_events_t                                          events_o
 );
 
   localparam int unsigned WideWidth = 2 * RegDataWidth;
@@ -41,7 +42,9 @@ module bz_regfile
   localparam logic [RegAddrWidth-1:0] RegCounterLast =
       RegCounterBase + RegAddrWidth'(2 * FirstHistCounter - 1);
   localparam logic [RegAddrWidth-1:0] RegHistCounterLast =
-      RegHistCounterBase + RegAddrWidth'(2 * (NumCounters - FirstHistCounter) - 1);
+      RegHistCounterBase + RegAddrWidth'(2 * (FirstWdCounter - FirstHistCounter) - 1);
+  localparam logic [RegAddrWidth-1:0] RegWdCounterLast =
+      RegWdCounterBase + RegAddrWidth'(2 * (NumCounters - FirstWdCounter) - 1);
   localparam int unsigned CtrlRunBit = 0;
   localparam int unsigned CtrlClearBit = 1;
   localparam int unsigned BadAddrValidBit = 15;
@@ -83,7 +86,8 @@ module bz_regfile
       dec_conv_shift: DecConvShiftReset,
       shape: ShapeReset,
       dead_mask: '0,
-      hist_setup: HistSetupReset
+      hist_setup: HistSetupReset,
+      watchdog: WatchdogReset
   };
 
   // Parameter address and readback register. Each store answers its own readbacks in
@@ -139,6 +143,7 @@ module bz_regfile
   reg_byte_t wdata;
   logic is_counter;
   logic is_hist_counter;
+  logic is_wd_counter;
   logic [CounterIndexWidth-1:0] counter_index;
   logic [RegAddrWidth-1:0] wide_base;
   logic is_dead_mask;
@@ -151,10 +156,21 @@ module bz_regfile
   assign addr = reg_req_i.addr;
   assign wdata = reg_req_i.wdata;
   assign is_hist_counter = (addr >= RegHistCounterBase) && (addr <= RegHistCounterLast);
-  assign is_counter = ((addr >= RegCounterBase) && (addr <= RegCounterLast)) || is_hist_counter;
-  assign counter_index = is_hist_counter ?
-      CounterIndexWidth'(FirstHistCounter) + CounterIndexWidth'((addr - RegHistCounterBase) >> 1) :
-      CounterIndexWidth'((addr - RegCounterBase) >> 1);
+  assign is_wd_counter = (addr >= RegWdCounterBase) && (addr <= RegWdCounterLast);
+  assign is_counter = ((addr >= RegCounterBase) && (addr <= RegCounterLast)) || is_hist_counter ||
+      is_wd_counter;
+
+  always_comb begin
+    if (is_wd_counter) begin
+      counter_index = CounterIndexWidth'(FirstWdCounter) +
+          CounterIndexWidth'((addr - RegWdCounterBase) >> 1);
+    end else if (is_hist_counter) begin
+      counter_index = CounterIndexWidth'(FirstHistCounter) +
+          CounterIndexWidth'((addr - RegHistCounterBase) >> 1);
+    end else begin
+      counter_index = CounterIndexWidth'((addr - RegCounterBase) >> 1);
+    end
+  end
   assign wide_base = {addr[RegAddrWidth-1:1], 1'b0};
   assign is_dead_mask = (addr >= RegDeadMask) && (addr <= RegDeadMaskLast);
   assign mask_row = addr[$clog2(GridSize)-1:0] - RegDeadMask[$clog2(GridSize)-1:0];
@@ -245,7 +261,8 @@ module bz_regfile
         };
         RegSticky0: read_data = sticky_i[RegDataWidth-1:0];
         RegSticky1: read_data = sticky_i[2*RegDataWidth-1:RegDataWidth];
-        RegSticky2: read_data = RegDataWidth'(sticky_i[NumSticky-1:2*RegDataWidth]);
+        RegSticky2: read_data = sticky_i[3*RegDataWidth-1:2*RegDataWidth];
+        RegSticky3: read_data = RegDataWidth'(sticky_i[NumSticky-1:3*RegDataWidth]);
         RegAnomalyMode: read_data = RegDataWidth'(cfg_q.anomaly_mode);
         RegLatency: read_data = cfg_q.latency;
         RegActShift: read_data = RegDataWidth'(cfg_q.act_shift);
@@ -260,6 +277,8 @@ module bz_regfile
         RegHistSetup: read_data = RegDataWidth'(cfg_q.hist_setup);
         RegHistLastSetup: read_data = RegDataWidth'(hist_rsp_i.last_setup);
         RegHistSeq: read_data = hist_rsp_i.seq;
+        RegWatchdog:
+        read_data = RegDataWidth'({|wd_status_i.restoring, wd_status_i.unsync, cfg_q.watchdog});
         default: if (is_dead_mask) read_data = cfg_q.dead_mask[mask_row*GridSize+:GridSize];
       endcase
     end
@@ -274,6 +293,10 @@ module bz_regfile
   logic load_start;
   logic response_taken;
   logic dec_response_taken;
+  logic ws_held;
+  logic dec_ws_held;
+  logic load_waits;
+  logic store_restoring;
   logic run_ready;
 
   assign latency_in_range = (wdata >= RegDataWidth'(LatencyMin))
@@ -282,13 +305,18 @@ module bz_regfile
   assign response_taken = ws_rsp_i.valid && (param_q.outstanding != '0);
   assign dec_response_taken = dec_ws_rsp_i.valid && (param_q.dec_outstanding != '0);
 
+  // a request stays on its port until the store takes it
+  assign ws_held = bus_q.ws_req.valid && !ws_status_i.ready;
+  assign dec_ws_held = bus_q.dec_ws_req.valid && !dec_ws_status_i.ready;
+  assign load_waits = param_q.addr[ParamStoreBit] ? dec_ws_held : ws_held;
+
   always_comb begin
     cfg_d = cfg_q;
     param_d = param_q;
     bus_d = bus_q;
     bus_d.rsp = '0;
-    bus_d.ws_req = '0;
-    bus_d.dec_ws_req = '0;
+    bus_d.ws_req = ws_held ? bus_q.ws_req : '0;
+    bus_d.dec_ws_req = dec_ws_held ? bus_q.dec_ws_req : '0;
     bus_d.clear_counters = 1'b0;
     bus_d.sticky_clear = '0;
     bus_d.refused = 1'b0;
@@ -329,8 +357,9 @@ module bz_regfile
 
         RegSticky0: bus_d.sticky_clear[RegDataWidth-1:0] = wdata;
         RegSticky1: bus_d.sticky_clear[2*RegDataWidth-1:RegDataWidth] = wdata;
-        RegSticky2:
-        bus_d.sticky_clear[NumSticky-1:2*RegDataWidth] = wdata[NumSticky-2*RegDataWidth-1:0];
+        RegSticky2: bus_d.sticky_clear[3*RegDataWidth-1:2*RegDataWidth] = wdata;
+        RegSticky3:
+        bus_d.sticky_clear[NumSticky-1:3*RegDataWidth] = wdata[NumSticky-3*RegDataWidth-1:0];
 
         RegAnomalyMode: begin
           setting_write = 1'b1;
@@ -386,6 +415,12 @@ module bz_regfile
           if (!cfg_q.run) cfg_d.hist_setup = bz_hist_setup_t'(wdata[HistSetupWidth-1:0]);
         end
 
+        // bits 6:5 show state and ignore writes
+        RegWatchdog: begin
+          setting_write = 1'b1;
+          if (!cfg_q.run) cfg_d.watchdog = wdata[NumMonitors-1:0];
+        end
+
         // a command in both states, never refused
         RegHistCtrl: bus_d.hist_swap = wdata[HistCtrlSwapBit];
 
@@ -421,11 +456,17 @@ module bz_regfile
           readback_addr  = param_d.addr;
         end
 
-        // a refused load leaves PARAM_ADDR where it was
+        // A refused load leaves PARAM_ADDR where it was. A load is also refused while its
+        // store has not taken the previous request, which needs a store held off for longer
+        // than an I2C byte and so happens only in a fault.
         RegParamData + RegAddrWidth'(1): begin
           if (!cfg_q.run && in_space(param_q.addr)) begin
-            load_start   = 1'b1;
-            param_d.addr = param_q.addr + ParamSpaceWidth'(1);
+            if (load_waits) begin
+              bus_d.refused = 1'b1;
+            end else begin
+              load_start   = 1'b1;
+              param_d.addr = param_q.addr + ParamSpaceWidth'(1);
+            end
           end else begin
             bus_d.refused = 1'b1;
           end
@@ -484,7 +525,22 @@ module bz_regfile
       end
     end
 
-    if (readback_start) begin
+    // A store recovery loses the answers in flight. Once the restoring store is idle it owes
+    // none, so its count is cleared, except for a readback still waiting on the port.
+    if (wd_status_i.restoring[StoreEncoder] && ws_status_i.idle && !ws_rsp_i.valid) begin
+      param_d.outstanding = OutstandingWidth'(ws_held && !bus_q.ws_req.write);
+    end
+
+    if (wd_status_i.restoring[StoreDecoder] && dec_ws_status_i.idle && !dec_ws_rsp_i.valid) begin
+      param_d.dec_outstanding = OutstandingWidth'(dec_ws_held && !bus_q.dec_ws_req.write);
+    end
+
+    // a readback that finds its store's port still held is not made, and nothing lands
+    if (readback_start && in_space(readback_addr) &&
+        (readback_addr[ParamStoreBit] ? dec_ws_held : ws_held)) begin
+      param_d.readback_expected = 1'b0;
+      param_d.readback_valid = 1'b0;
+    end else if (readback_start) begin
       if (in_space(readback_addr) && readback_addr[ParamStoreBit]) begin
         bus_d.dec_ws_req.valid = 1'b1;
         bus_d.dec_ws_req.addr = readback_addr[ParamAddrWidth-1:0];
@@ -511,10 +567,13 @@ module bz_regfile
       end
     end
 
-    // Run state entry once neither store has anything queued and the decoder's working copy
-    // is complete. The mode after this cycle's write is used, so an ANOMALY_MODE write never
-    // slips into the run state ahead of the decoder's sweep.
-    run_ready = stores_idle && (!decoder_enabled(cfg_d) || dec_ws_status_i.swept);
+    // Run state entry once neither store has anything queued, no enabled store is restoring
+    // and the decoder's working copy is complete. The mode after this cycle's write is used,
+    // so an ANOMALY_MODE write never slips into the run state ahead of the decoder's sweep.
+    store_restoring = wd_status_i.restoring[StoreEncoder] ||
+        (decoder_enabled(cfg_d) && wd_status_i.restoring[StoreDecoder]);
+    run_ready = stores_idle && (!decoder_enabled(cfg_d) || dec_ws_status_i.swept) &&
+        !store_restoring;
     if (bus_q.run_request && !cfg_q.run && run_ready) begin
       cfg_d.run = 1'b1;
     end
@@ -564,9 +623,11 @@ module bz_regfile
   assign clear_counters_o = bus_q.clear_counters;
   assign sticky_clear_o = bus_q.sticky_clear;
 
-  // the encoder's store sweeps in every state
+  // the encoder's store sweeps in every state, and the rounds and the slot's state are the
+  // watchdog's
   logic unused_status;
-  assign unused_status = ws_status_i.swept;
+  assign unused_status = ws_status_i.swept ^ ws_status_i.round ^ dec_ws_status_i.round ^
+      wd_status_i.train ^ wd_status_i.tag_unsync;
 
   always_comb begin
     events_o = '0;
@@ -605,7 +666,8 @@ module bz_regfile
         cfg_o.dec_conv_shift,
         cfg_o.shape,
         cfg_o.dead_mask,
-        cfg_o.hist_setup
+        cfg_o.hist_setup,
+        cfg_o.watchdog
       }
   ));
 
@@ -620,21 +682,42 @@ module bz_regfile
   assert property (@(posedge clk_i) disable iff (!rst_n)
       $rose(cfg_o.run) && decoder_enabled(cfg_o) |-> $past(dec_ws_status_i.swept));
 
+  // a recovery of the decoder's store clears its swept flag until the first round after it
   decoder_swept_in_run :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      cfg_o.run && decoder_enabled(cfg_o) |-> dec_ws_status_i.swept);
+      cfg_o.run && decoder_enabled(cfg_o) |->
+      dec_ws_status_i.swept || wd_status_i.restoring[StoreDecoder]);
+
+  run_entered_when_restored :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      $rose(cfg_o.run) |-> !$past(wd_status_i.restoring[StoreEncoder]) &&
+      !(decoder_enabled(cfg_o) && $past(wd_status_i.restoring[StoreDecoder])));
+
+  // a request is held unchanged until its store takes it
+  request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      ws_req_o.valid && !ws_status_i.ready |=> ws_req_o == $past(ws_req_o));
+
+  decoder_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      dec_ws_req_o.valid && !dec_ws_status_i.ready |=> dec_ws_req_o == $past(dec_ws_req_o));
 
   loads_only_in_configuration :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      ws_req_o.valid && ws_req_o.write |-> !$past(
+      ws_req_o.valid && ws_req_o.write && !$past(ws_held) |-> !$past(
       cfg_o.run
   ) && ws_req_o.addr <= ParamLastAddr);
 
   decoder_loads_only_in_configuration :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      dec_ws_req_o.valid && dec_ws_req_o.write |-> !$past(
+      dec_ws_req_o.valid && dec_ws_req_o.write && !$past(dec_ws_held) |-> !$past(
       cfg_o.run
   ) && dec_ws_req_o.addr <= DecParamLastAddr);
+
+  load_refused_while_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      write_valid && addr == RegParamData + RegAddrWidth'(1) && load_waits |=>
+      events_o.refused_write && $stable(param_q.addr));
 
   readbacks_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -644,8 +727,10 @@ module bz_regfile
   assert property (@(posedge clk_i) disable iff (!rst_n)
       dec_ws_req_o.valid && !dec_ws_req_o.write |-> dec_ws_req_o.addr <= DecParamLastAddr);
 
+  // one new request per cycle, though a held one may meet a new one for the other store
   one_store_per_request :
-  assert property (@(posedge clk_i) disable iff (!rst_n) !(ws_req_o.valid && dec_ws_req_o.valid));
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !(ws_req_o.valid && dec_ws_req_o.valid && !$past(ws_held) && !$past(dec_ws_held)));
 
   refused_load_keeps_address :
   assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -728,8 +813,20 @@ module bz_regfile
 
   hist_counters_beside_the_others :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      is_counter |-> (counter_index >= CounterIndexWidth'(FirstHistCounter)) == is_hist_counter &&
+      is_counter |-> (counter_index >= CounterIndexWidth'(FirstHistCounter) &&
+                      counter_index < CounterIndexWidth'(FirstWdCounter)) == is_hist_counter &&
+      (counter_index >= CounterIndexWidth'(FirstWdCounter)) == is_wd_counter &&
       counter_index < CounterIndexWidth'(NumCounters));
+
+  watchdog_taken_in_configuration :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      write_valid && addr == RegWatchdog && !cfg_q.run |=>
+      cfg_o.watchdog == $past(wdata[NumMonitors-1:0]) && !events_o.refused_write);
+
+  watchdog_refused_in_run :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      write_valid && addr == RegWatchdog && cfg_q.run |=>
+      events_o.refused_write && $stable(cfg_o.watchdog));
 `endif
 
 endmodule

@@ -53,6 +53,8 @@ module bz_seu_mgr
     count_event[CntHistCorrected] = events_i.hist_corrected;
     count_event[CntHistUncorrectable] = events_i.hist_uncorrectable;
     count_event[CntHistParityHits] = events_i.hist_parity_hit;
+    count_event[CntSefiRecoveries] = events_i.sefi_recovery;
+    count_event[CntI2cTimeouts] = events_i.i2c_timeout;
   end
 
   always_comb begin
@@ -79,6 +81,11 @@ module bz_seu_mgr
     sticky_set[StickyHistCorrected] = events_i.hist_corrected;
     sticky_set[StickyHistUncorrectable] = events_i.hist_uncorrectable;
     sticky_set[StickyHistParity] = events_i.hist_parity_hit;
+    sticky_set[StickyWdFrame] = events_i.wd_frame;
+    sticky_set[StickyWdLock] = events_i.wd_lock;
+    sticky_set[StickyWdScrub] = events_i.wd_scrub;
+    sticky_set[StickyWdReadout] = events_i.wd_readout;
+    sticky_set[StickyWdI2c] = events_i.i2c_timeout;
   end
 
   // saturating counters, a clear beats an event

@@ -39,6 +39,7 @@ module bz_store_port
     output logic [AddrWidth-1:0] read_addr_o,
     output logic [DataWidth-1:0] read_word_o,
     output logic                 busy_o,
+    output logic                 take_o,
     output logic                 mismatch_o
 );
 
@@ -290,11 +291,14 @@ module bz_store_port
   assign read_good = read_scrub && !read_double;
   assign read_bad = read_scrub && read_double && !read_stale;
 
-  // pending load and readback
+  // Pending load and readback. Each is a copy of the request that slow control holds
+  // until the grant takes it, so a reset of the store loses nothing: the request is
+  // copied again once the reset ends.
   always_comb begin
     load_d = load_q;
-    if (grant_load) load_d.valid = 1'b0;
-    if (load_req_i) begin
+    if (grant_load) begin
+      load_d.valid = 1'b0;
+    end else if (load_req_i && !load_q.valid) begin
       load_d.valid = 1'b1;
       load_d.addr  = req_addr_i;
       load_d.data  = req_data_i;
@@ -303,8 +307,9 @@ module bz_store_port
 
   always_comb begin
     readback_d = readback_q;
-    if (grant_readback) readback_d.valid = 1'b0;
-    if (readback_req_i) begin
+    if (grant_readback) begin
+      readback_d.valid = 1'b0;
+    end else if (readback_req_i && !readback_q.valid) begin
       readback_d.valid = 1'b1;
       readback_d.addr  = req_addr_i;
     end
@@ -377,6 +382,7 @@ module bz_store_port
   assign busy_o = load_q.valid || readback_q.valid || write_back_q.valid ||
       (port_ctrl_q.req && port_ctrl_q.kind != OpSweep) ||
       (read_q.valid && read_q.kind != OpSweep) || (decode_q.valid && decode_q.kind != OpSweep);
+  assign take_o = (load_req_i && grant_load) || (readback_req_i && grant_readback);
   assign mismatch_o = |mismatch;
 
 `ifndef SYNTHESIS
@@ -393,12 +399,20 @@ module bz_store_port
   assert property (@(posedge clk_i) disable iff (!checking_i)
                    !enable_i |-> !(grant_write_back || grant_scrub || grant_sweep));
 
-  a_load_overrun :
-  assert property (@(posedge clk_i) disable iff (!checking_i) load_req_i |-> !load_q.valid || grant_load);
-
-  a_readback_overrun :
+  // a request of the kind already pending is the pending one, still held
+  a_load_held :
   assert property (@(posedge clk_i) disable iff (!checking_i)
-                   readback_req_i |-> !readback_q.valid || grant_readback);
+                   load_req_i && load_q.valid |->
+                   req_addr_i == load_q.addr && req_data_i == load_q.data);
+
+  a_readback_held :
+  assert property (@(posedge clk_i) disable iff (!checking_i)
+                   readback_req_i && readback_q.valid |-> req_addr_i == readback_q.addr);
+
+  // the write of a taken load is in the port register at the next edge, which no reset clears
+  a_load_to_port :
+  assert property (@(posedge clk_i) disable iff (!checking_i)
+                   grant_load |=> port_ctrl_q.req && port_ctrl_q.we && port_ctrl_q.kind == OpLoad);
 
   a_write_back_run :
   assert property (@(posedge clk_i) disable iff (!checking_i) grant_write_back |-> run_i);

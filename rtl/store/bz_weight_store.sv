@@ -142,6 +142,7 @@ module bz_weight_store
   addr_t read_addr;
   data_t read_word;
   logic port_busy;
+  logic port_take;
 
   // queue, marks and sweep
   logic scrub_valid;
@@ -239,6 +240,7 @@ module bz_weight_store
       .read_addr_o       (read_addr),
       .read_word_o       (read_word),
       .busy_o            (port_busy),
+      .take_o            (port_take),
       .mismatch_o        (mismatch[TmrPort])
   );
 
@@ -431,12 +433,17 @@ module bz_weight_store
   // outputs
   assign ws_rsp_o = response_q;
 
+  // A request is taken when the port is granted to it, or at once for a readback past the
+  // map. A round ends with the decoded sweep read of the last word, which a reset puts a
+  // full pass away.
   always_comb begin
     status_o = '0;
     status_o.idle = !(port_busy || queue_busy || write_ctrl_q.scrub);
     status_o.swept = enable_q.swept;
     status_o.bad_valid = bad_log_q.valid;
     status_o.bad_addr = bad_log_q.addr;
+    status_o.ready = rst_n && (port_take || readback_outside);
+    status_o.round = write_ctrl_q.last;
   end
 
 `ifndef SYNTHESIS
@@ -491,6 +498,38 @@ module bz_weight_store
 
   a_disabled_log :
   assert property (@(posedge clk_i) disable iff (!checking) !enabled |=> $stable(bad_log_q));
+
+  // nothing is taken in reset, and a readback taken is answered four cycles later
+  a_ready_in_reset :
+  assert property (@(posedge clk_i) disable iff (!reset_seen) !rst_n |-> !status_o.ready);
+
+  a_readback_answered :
+  assert property (@(posedge clk_i) disable iff (!checking)
+                   status_o.ready && ws_req_i.valid && !ws_req_i.write && in_range(ws_req_i.addr)
+                   |-> ##4 ws_rsp_o.valid);
+
+  // one round pulse per pass, four cycles after the sweep read of the last word was granted
+  localparam int unsigned PassWidth = $clog2(Words + 1);
+
+  logic [PassWidth-1:0] since_round_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      since_round_q <= '0;
+    end else if (!enabled || status_o.round) begin
+      since_round_q <= '0;
+    end else if (32'(since_round_q) < Words) begin
+      since_round_q <= since_round_q + 1'b1;
+    end
+  end
+
+  a_round_from_last_word :
+  assert property (@(posedge clk_i) disable iff (!checking)
+                   status_o.round |-> $past(grant_sweep && 32'(sweep_addr) == LastAddr, 4));
+
+  a_round_once_per_pass :
+  assert property (@(posedge clk_i) disable iff (!checking)
+                   status_o.round |-> 32'(since_round_q) >= Words - 1);
 `else
   assign checking = 1'b0;
 `endif

@@ -5,7 +5,6 @@ module tb_slowctrl;
 
   localparam realtime ClkPeriod = 15.625;
   localparam int unsigned WatchdogCycles = 40_000_000;
-  localparam int unsigned Seed = 1;
   localparam logic [2:0] Strap = 3'b101;
   localparam logic [6:0] TargetAddr = {I2cAddrBase, Strap};
   localparam int unsigned ParamLast = ParamWords - 1;
@@ -29,11 +28,13 @@ module tb_slowctrl;
       dec_conv_shift: 5'd8,
       shape: 15'h07FF,
       dead_mask: '0,
-      hist_setup: 7'h40
+      hist_setup: 7'h40,
+      watchdog: 5'h1F
   };
   localparam int unsigned Rates[3] = '{100, 400, 1000};
   localparam logic [6:0] OtherAddrs[5] = '{7'h48, 7'h4C, 7'h4F, 7'h50, 7'h2D};
-  localparam int unsigned HistCounters = NumCounters - FirstHistCounter;
+  localparam int unsigned HistCounters = FirstWdCounter - FirstHistCounter;
+  localparam int unsigned WdCounters = NumCounters - FirstWdCounter;
 
   // clock, reset and watchdog
   logic clk = 1'b0;
@@ -126,12 +127,15 @@ module tb_slowctrl;
   bz_events_t seu_events;
   bz_events_t tb_events = '0;
   bz_events_t events;
+  bz_wd_status_t wd_status = '0;
+  logic [2:0] i2c_rst_n = '1;
 
   assign events = i2c_events | regfile_events | seu_events | tb_events;
 
+  // the target also has its own reset, as an I2C recovery drives it
   bz_i2c_target u_i2c (
       .clk_i(clk),
-      .rst_ni(rst_n),
+      .rst_ni(rst_n & i2c_rst_n),
       .scl_i(scl_target),
       .sda_i(sda_target),
       .i2c_addr_i(Strap),
@@ -153,6 +157,7 @@ module tb_slowctrl;
       .dec_ws_req_o(dec_ws_req),
       .dec_ws_rsp_i(dec_ws_rsp),
       .dec_ws_status_i(dec_ws_status),
+      .wd_status_i(wd_status),
       .locked_i(locked),
       .throttle_i(throttle),
       .training_i(training),
@@ -241,13 +246,28 @@ module tb_slowctrl;
   int unsigned dec_readback_requests = 0;
   bit dec_swept = 1'b0;
   longint unsigned dec_enabled_at = 0;
+  // each stand-in takes a request only while its ready is set, or on a random half of the
+  // cycles with random_ready
+  bit store_ready = 1'b1;
+  bit dec_store_ready = 1'b1;
+  bit random_ready = 1'b0;
+  bit ready_coin = 1'b1;
+  bit dec_ready_coin = 1'b1;
+  int unsigned loads_taken = 0;
+
+  always @(posedge clk) begin
+    ready_coin <= !random_ready || ($urandom_range(0, 1) == 1);
+    dec_ready_coin <= !random_ready || ($urandom_range(0, 1) == 1);
+  end
 
   always_comb begin
     ws_status = '0;
+    ws_status.ready = store_ready && ready_coin;
     ws_status.idle = !store_hold_busy && (cycle >= busy_until);
     ws_status.bad_valid = store_bad_valid;
     ws_status.bad_addr = store_bad_addr;
     dec_ws_status = '0;
+    dec_ws_status.ready = dec_store_ready && dec_ready_coin;
     dec_ws_status.idle = !dec_store_hold_busy && (cycle >= dec_busy_until);
     dec_ws_status.swept = dec_swept;
     dec_ws_status.bad_valid = dec_store_bad_valid;
@@ -276,13 +296,14 @@ module tb_slowctrl;
         ws_rsp.uncorrectable <= golden_bad[rb.addr];
         ws_rsp.data <= golden[rb.addr];
       end
-      if (ws_req.valid) begin
+      if (ws_req.valid && ws_status.ready) begin
         check(ws_req.addr <= ParamAddrWidth'(ParamLast), $sformatf(
               "store request for address %0d", ws_req.addr));
         if (ws_req.write) begin
           golden[ws_req.addr] = ws_req.data;
           golden_bad[ws_req.addr] = 1'b0;
           loads_seen.push_back('{decoder: 1'b0, addr: ws_req.addr, data: ws_req.data});
+          loads_taken++;
           busy_until = cycle + 20;
         end else begin
           automatic longint unsigned due = cycle + 2 + readback_min +
@@ -308,14 +329,15 @@ module tb_slowctrl;
         dec_ws_rsp.uncorrectable <= dec_golden_bad[rb.addr];
         dec_ws_rsp.data <= dec_golden[rb.addr];
       end
-      if (dec_ws_req.valid) begin
+      if (dec_ws_req.valid && dec_ws_status.ready) begin
         check(dec_ws_req.addr < ParamAddrWidth'(DecParamWords), $sformatf(
               "decoder store request for address %0d", dec_ws_req.addr));
-        check(!ws_req.valid, "requests to both stores in one cycle");
+        check(!(ws_req.valid && ws_status.ready), "requests taken by both stores in one cycle");
         if (dec_ws_req.write) begin
           dec_golden[dec_ws_req.addr] = dec_ws_req.data;
           dec_golden_bad[dec_ws_req.addr] = 1'b0;
           loads_seen.push_back('{decoder: 1'b1, addr: dec_ws_req.addr, data: dec_ws_req.data});
+          loads_taken++;
           dec_busy_until = cycle + 20;
         end else begin
           automatic longint unsigned due = cycle + 2 + dec_readback_min +
@@ -353,6 +375,9 @@ module tb_slowctrl;
     logic [7:0] staging;
     logic [23:0] snapshot;
     logic [6:0] hist_setup;
+    logic [4:0] watchdog;
+    bit ws_waiting;
+    bit dec_ws_waiting;
     int unsigned hist_swaps;
     int unsigned counter[NumCounters];
     logic [NumSticky-1:0] sticky;
@@ -389,6 +414,9 @@ module tb_slowctrl;
     model.staging = 0;
     model.snapshot = 0;
     model.hist_setup = 7'h40;
+    model.watchdog = 5'h1F;
+    model.ws_waiting = 0;
+    model.dec_ws_waiting = 0;
     model.hist_swaps = 0;
     foreach (model.counter[i]) model.counter[i] = 0;
     model.sticky  = '0;
@@ -444,10 +472,17 @@ module tb_slowctrl;
   endfunction
 
   function automatic bit model_run_ready();
-    return ws_status.idle && dec_ws_status.idle && (!model_decoder_on() || dec_swept);
+    return ws_status.idle && dec_ws_status.idle && (!model_decoder_on() || dec_swept) &&
+        !wd_status.restoring[0] && !(model_decoder_on() && wd_status.restoring[1]);
   endfunction
 
+  // a store that has not taken the previous request gets no readback, and none lands
   function automatic void model_readback();
+    if ((model_encoder_word(model.param_addr) && model.ws_waiting) ||
+        (model_decoder_word(model.param_addr) && model.dec_ws_waiting)) begin
+      model.readback_valid = 1'b0;
+      return;
+    end
     model.readback = 0;
     model.readback_uncorrectable = 0;
     if (model_encoder_word(model.param_addr)) begin
@@ -464,10 +499,11 @@ module tb_slowctrl;
     return (pointer == 8'h17) ? 8'h16 : pointer + 8'd1;
   endfunction
 
-  // counters 0 to 21 from 0x20, 22 to 24 from 0x5C
+  // counters 0 to 21 from 0x20, 22 to 24 from 0x5C, 25 and 26 from 0x6A
   function automatic int model_counter_at(input logic [7:0] base);
     if (base >= 8'h20 && base < 8'h20 + 2 * FirstHistCounter) return (base - 8'h20) / 2;
     if (base >= 8'h5C && base < 8'h5C + 2 * HistCounters) return FirstHistCounter + (base - 8'h5C) / 2;
+    if (base >= 8'h6A && base < 8'h6A + 2 * WdCounters) return FirstWdCounter + (base - 8'h6A) / 2;
     return -1;
   endfunction
 
@@ -528,7 +564,7 @@ module tb_slowctrl;
     end
     case (addr)
       8'h00: value = 8'hB2;
-      8'h01: value = 8'h06;
+      8'h01: value = 8'h07;
       8'h02: value = {7'b0, model.run_request};
       8'h03:
       value = {
@@ -544,7 +580,7 @@ module tb_slowctrl;
       8'h04: value = model.sticky[7:0];
       8'h05: value = model.sticky[15:8];
       8'h06: value = {4'b0, model.anomaly_mode};
-      8'h07: value = {3'b0, model.sticky[20:16]};
+      8'h07: value = model.sticky[23:16];
       8'h08: value = model.latency;
       8'h09: value = {3'b0, model.act_shift};
       8'h0A: value = {3'b0, model.conv_shift};
@@ -558,6 +594,8 @@ module tb_slowctrl;
       value = model.dead_mask[8*(addr-8'h54)+:8];
       8'h62: value = {1'b0, model.hist_setup};
       8'h64: value = {1'b0, hist_last_setup};
+      8'h65: value = {6'b0, model.sticky[25:24]};
+      8'h6E: value = {1'b0, |wd_status.restoring, wd_status.unsync, model.watchdog};
       8'h6F: value = hist_seq;
       default: value = 0;
     endcase
@@ -573,7 +611,8 @@ module tb_slowctrl;
       end
       8'h04: model.sticky[7:0] &= ~data;
       8'h05: model.sticky[15:8] &= ~data;
-      8'h07: model.sticky[20:16] &= ~data[4:0];
+      8'h07: model.sticky[23:16] &= ~data;
+      8'h65: model.sticky[25:24] &= ~data[1:0];
       8'h08: begin
         if (data < LatencyMin || data > LatencyMax) model_refuse(1);
         else if (model.run) model_refuse(0);
@@ -610,6 +649,10 @@ module tb_slowctrl;
         if (model.run) model_refuse(0);
         else model.hist_setup = data[6:0];
       end
+      8'h6E: begin
+        if (model.run) model_refuse(0);
+        else model.watchdog = data[4:0];
+      end
       8'h63: if (data[0]) model.hist_swaps++;
       8'h0E, 8'h10, 8'h14, 8'h16, 8'h52: model.staging = data;
       8'h15: begin
@@ -617,7 +660,10 @@ module tb_slowctrl;
         model_readback();
       end
       8'h17: begin
-        if (!model.run && model_encoder_word(model.param_addr)) begin
+        if (!model.run && ((model_encoder_word(model.param_addr) && model.ws_waiting) ||
+                           (model_decoder_word(model.param_addr) && model.dec_ws_waiting))) begin
+          model_refuse(0);
+        end else if (!model.run && model_encoder_word(model.param_addr)) begin
           loads_expected.push_back('{decoder: 1'b0, addr: model.param_addr,
                                      data: {data, model.staging}});
           golden_expect[model.param_addr] = {data, model.staging};
@@ -666,6 +712,8 @@ module tb_slowctrl;
     bits[22] = e.hist_corrected;
     bits[23] = e.hist_uncorrectable;
     bits[24] = e.hist_parity_hit;
+    bits[25] = e.sefi_recovery;
+    bits[26] = e.i2c_timeout;
     if (count) for (int i = 0; i < NumCounters; i++) if (bits[i]) model_count(i);
     model.sticky[0] |= e.tmr_mismatch;
     model.sticky[1] |= e.golden_corrected;
@@ -688,6 +736,11 @@ module tb_slowctrl;
     model.sticky[18] |= e.hist_corrected;
     model.sticky[19] |= e.hist_uncorrectable;
     model.sticky[20] |= e.hist_parity_hit;
+    model.sticky[21] |= e.wd_frame;
+    model.sticky[22] |= e.wd_lock;
+    model.sticky[23] |= e.wd_scrub;
+    model.sticky[24] |= e.wd_readout;
+    model.sticky[25] |= e.i2c_timeout;
   endfunction
 
   task automatic pulse_events(input bz_events_t e, input int unsigned n);
@@ -926,6 +979,7 @@ module tb_slowctrl;
   task automatic read_counters();
     reg_read(8'h20, 2 * FirstHistCounter);
     reg_read(8'h5C, 2 * HistCounters);
+    reg_read(8'h6A, 2 * WdCounters);
   endtask
 
   // every writable register with random legal values, then read back
@@ -951,6 +1005,14 @@ module tb_slowctrl;
     check_all_registers();
   endtask
 
+  // the target's own reset for four cycles, asserted and released on clock edges
+  task automatic i2c_recover();
+    @(posedge clk);
+    i2c_rst_n <= 3'b000;
+    wait_cycles(4);
+    i2c_rst_n <= 3'b111;
+  endtask
+
   task automatic reset_block(input int unsigned cycles);
     rst_n = '0;
     model_reset();
@@ -974,7 +1036,8 @@ module tb_slowctrl;
 
   // checks beside the transfers
   always @(posedge clk) begin
-    if (rst_n != 3'b111) check(!sda_oe, "target drives sda in reset");
+    if (rst_n != 3'b111 || i2c_rst_n != 3'b111) check(!sda_oe, "target drives sda in reset");
+    if (i2c_rst_n != 3'b111 && reg_req.valid) check(0, "register request from a target in reset");
   end
 
   always @(negedge rst_n[0]) #1 check(!sda_oe, "sda released by reset");
@@ -1035,12 +1098,14 @@ module tb_slowctrl;
   end
 
   // test sequence
+  int unsigned seed;
   bit ack;
   logic [7:0] bytes[$];
   int unsigned clear_seen;
 
   initial begin
-    void'($urandom(Seed));
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
     for (int i = 0; i < GoldenWords; i++) begin
       golden[i] = 16'($urandom);
       golden_bad[i] = 1'b0;
@@ -1104,7 +1169,8 @@ module tb_slowctrl;
     check(cfg == CfgReset, "cfg_o reset values");
     check(cfg.shape == ShapeReset, "SHAPE reset value");
     check(cfg.hist_setup == 7'h40 && HistSetupReset == 7'h40, "HIST_SETUP reset value");
-    check(VersionValue == 8'h06, "VERSION of the register map");
+    check(VersionValue == 8'h07, "VERSION of the register map");
+    check(cfg.watchdog == 5'h1F, "WATCHDOG reset value");
 
     // every register at every rate
     foreach (Rates[k]) begin
@@ -1897,6 +1963,466 @@ module tb_slowctrl;
     join
     check_all_registers();
     write_all_settings();
+
+    // WATCHDOG: a setting in bits 4:0, state in bits 6:5
+    $display("test: watchdog register");
+    begin
+      int unsigned refused_before;
+      reg_read(8'h6E, 1);
+      refused_before = counters[CntRefusedWrites];
+      reg_write(8'h6E, {8'hE0});
+      check(cfg.watchdog == 5'h00, "WATCHDOG not cleared by 0xE0");
+      reg_read(8'h6E, 1);
+      reg_write(8'h6E, {8'h15});
+      check(cfg.watchdog == 5'h15, "WATCHDOG not written to 0x15");
+      check(counters[CntRefusedWrites] == refused_before, "WATCHDOG write counted as refused");
+      for (int i = 0; i < 8; i++) begin
+        wd_status.unsync = i[0];
+        wd_status.restoring = i[2:1];
+        reg_read(8'h6E, 1);
+      end
+      wd_status = '0;
+      reg_write(8'h02, {8'h01});
+      wait_cycles(4);
+      check(cfg.run, "run state not entered for the WATCHDOG writes");
+      reg_write(8'h6E, {8'h0A});
+      reg_write(8'h6D, {8'h00, 8'h1F});
+      check(cfg.watchdog == 5'h15, "WATCHDOG written in the run state");
+      check(counters[CntRefusedWrites] == refused_before + 2, $sformatf(
+            "WATCHDOG in the run state: REFUSED_WRITES %0d, expected %0d",
+            counters[CntRefusedWrites], refused_before + 2));
+      reg_read(8'h04, 2);
+      reg_read(8'h6E, 1);
+      reg_write(8'h02, {8'h00});
+      reg_write(8'h6E, {8'h1F});
+      check(cfg.watchdog == WatchdogReset, "WATCHDOG not written back to 0x1F");
+    end
+
+    // flags 21 to 25 in STICKY2 and STICKY3, counters 25 and 26 at 0x6A
+    $display("test: watchdog flags and counters");
+    begin
+      int unsigned counts_start[NumCounters];
+      reg_write(8'h07, {8'hFF});
+      reg_write(8'h65, {8'hFF});
+      check(sticky[NumSticky-1:16] == '0, "flags 16 to 25 not cleared");
+      foreach (counts_start[i]) counts_start[i] = counters[i];
+      pulse_events('{sefi_recovery: 1'b1, default: 1'b0}, 3);
+      pulse_events('{i2c_timeout: 1'b1, default: 1'b0}, 2);
+      check(counters[CntSefiRecoveries] == counts_start[CntSefiRecoveries] + 3 &&
+              counters[CntI2cTimeouts] == counts_start[CntI2cTimeouts] + 2, $sformatf(
+            "SEFI_RECOVERIES %0d, I2C_TIMEOUTS %0d", counters[CntSefiRecoveries],
+            counters[CntI2cTimeouts]));
+      check(sticky[StickyWdI2c] && sticky[NumSticky-2:16] == '0,
+            "I2C_TIMEOUTS events set other flags than WD_I2C");
+      reg_read(8'h6A, 4);
+      reg_read(8'h65, 1);
+      reg_read(8'h07, 1);
+      pulse_events('{wd_frame: 1'b1, default: 1'b0}, 1);
+      pulse_events('{wd_lock: 1'b1, default: 1'b0}, 2);
+      pulse_events('{wd_scrub: 1'b1, default: 1'b0}, 1);
+      pulse_events('{wd_readout: 1'b1, default: 1'b0}, 1);
+      check(sticky[StickyWdFrame] && sticky[StickyWdLock] && sticky[StickyWdScrub] &&
+              sticky[StickyWdReadout], "trip flags not set");
+      foreach (counts_start[i]) begin
+        if (i != CntSefiRecoveries && i != CntI2cTimeouts)
+          check(counters[i] == counts_start[i], $sformatf("counter %0d moved with a trip flag", i));
+      end
+      reg_read(8'h04, 4);
+      reg_read(8'h64, 2);
+      reg_write(8'h07, {8'h20});
+      check(!sticky[StickyWdFrame] && sticky[StickyWdLock], "STICKY2 bit 5 did not clear WD_FRAME alone");
+      reg_write(8'h65, {8'h01});
+      check(!sticky[StickyWdReadout] && sticky[StickyWdI2c], "STICKY3 bit 0 did not clear WD_READOUT alone");
+      reg_read(8'h07, 1);
+      reg_read(8'h65, 1);
+      reg_write(8'h65, {8'hFE});
+      check(!sticky[StickyWdI2c], "STICKY3 bit 1 did not clear WD_I2C");
+      reg_write(8'h07, {8'hC0});
+      check(sticky[NumSticky-1:16] == '0, "watchdog flags not all cleared");
+      reg_read(8'h04, 4);
+      reg_read(8'h64, 2);
+      reg_write(8'h02, {8'h02});
+      check(counters[CntSefiRecoveries] == 0 && counters[CntI2cTimeouts] == 0,
+            "counters 25 and 26 not cleared by CTRL.CLEAR");
+      read_counters();
+    end
+
+    // the run state waits while an enabled store is restoring, and is kept once entered
+    $display("test: run request waits for restoring stores");
+    wd_status.restoring = 2'b01;
+    reg_write(8'h02, {8'h01});
+    wait_cycles(50);
+    check(!cfg.run, "run state entered with the encoder's store restoring");
+    reg_read(8'h02, 2);
+    reg_read(8'h6E, 1);
+    wd_status.restoring = 2'b00;
+    wait_cycles(4);
+    model.run = 1;
+    check(cfg.run, "run state not entered once the store was restored");
+    reg_read(8'h02, 2);
+    reg_write(8'h02, {8'h00});
+    wd_status.restoring = 2'b10;
+    reg_write(8'h02, {8'h01});
+    wait_cycles(4);
+    check(cfg.run, "a disabled decoder's store held the run state back");
+    reg_write(8'h02, {8'h00});
+    reg_write(8'h06, {8'h04});
+    wait (dec_swept);
+    reg_write(8'h02, {8'h01});
+    wait_cycles(50);
+    check(!cfg.run, "run state entered with the enabled decoder's store restoring");
+    reg_read(8'h02, 2);
+    wd_status.restoring = 2'b00;
+    wait_cycles(4);
+    model.run = 1;
+    check(cfg.run, "run state not entered once the decoder's store was restored");
+    wd_status.restoring = 2'b11;
+    wait_cycles(20);
+    check(cfg.run, "a store recovery left the run state");
+    reg_read(8'h02, 2);
+    wd_status.restoring = 2'b00;
+    reg_write(8'h02, {8'h00});
+    reg_write(8'h06, {8'h00});
+
+    // A store that does not take a request: the request stays on its port, a further load
+    // is refused and a readback is not made, and the store then takes it once.
+    $display("test: requests held until the store takes them");
+    for (int decoder = 0; decoder < 2; decoder++) begin
+      int unsigned base;
+      int unsigned held_cycles;
+      int unsigned taken_before;
+      bz_ws_req_t first;
+      bit changed;
+      base = decoder ? DecBase + 300 : 300;
+      reg_write(8'h14, {8'(base), 8'(base >> 8)});
+      reg_read(8'h18, 1);
+      if (decoder) begin
+        dec_store_ready = 1'b0;
+      end else begin
+        store_ready = 1'b0;
+      end
+      taken_before = loads_taken;
+      reg_write(8'h16, {8'hA5, 8'h5A});
+      first = decoder ? dec_ws_req : ws_req;
+      check(first.valid && first.write && first.data == 16'h5AA5, "load not on its port");
+      if (decoder) model.dec_ws_waiting = 1'b1;
+      else model.ws_waiting = 1'b1;
+      reg_write(8'h16, {8'h11, 8'h22});
+      reg_read(8'h14, 4);
+      reg_read(8'h18, 1);
+      check(loads_taken == taken_before, "load taken while the store was not ready");
+      held_cycles = 0;
+      changed = 1'b0;
+      repeat (200) begin
+        @(negedge clk);
+        if ((decoder ? dec_ws_req : ws_req) != first) changed = 1'b1;
+        held_cycles++;
+      end
+      check(!changed, "held request changed before its store took it");
+      if (decoder) begin
+        dec_store_ready = 1'b1;
+        model.dec_ws_waiting = 1'b0;
+      end else begin
+        store_ready = 1'b1;
+        model.ws_waiting = 1'b0;
+      end
+      wait_cycles(3);
+      @(negedge clk);
+      check(!ws_req.valid && !dec_ws_req.valid, "request still on its port after the take");
+      check(loads_taken == taken_before + 1, $sformatf("%0d loads taken for one held",
+                                                       loads_taken - taken_before));
+      check_loads();
+      reg_read(8'h14, 4);
+      reg_read(8'h18, 1);
+      reg_read(8'h04, 2);
+    end
+
+    // stores that take requests on random cycles lose and repeat nothing
+    $display("test: loads and readbacks with stores taking on random cycles");
+    random_ready = 1'b1;
+    for (int decoder = 0; decoder < 2; decoder++) begin
+      int unsigned base;
+      base = decoder ? DecBase + 1000 : 1000;
+      bytes = {8'(base), 8'(base >> 8)};
+      for (int i = 0; i < 24; i++) bytes.push_back(8'($urandom));
+      reg_write(8'h14, bytes);
+      check_loads();
+      reg_write(8'h14, {8'(base), 8'(base >> 8)});
+      reg_read(8'h16, 24);
+      reg_read(8'h18, 1);
+    end
+    random_ready = 1'b0;
+
+    // A readback whose answer a store recovery loses: PARAM_STATUS bit 1 stays clear until
+    // the next readback completes, and later readbacks and loads are not held up.
+    $display("test: a readback lost to a store recovery");
+    for (int decoder = 0; decoder < 2; decoder++) begin
+      int unsigned lost_addr;
+      int unsigned next_addr;
+      logic [15:0] readback_before;
+      bit uncorrectable_before;
+      lost_addr = decoder ? DecBase + 40 : 40;
+      next_addr = decoder ? DecBase + 41 : 41;
+      readback_before = model.readback;
+      uncorrectable_before = model.readback_uncorrectable;
+      if (decoder) dec_readback_min = 20000;
+      else readback_min = 20000;
+      reg_write(8'h14, {8'(lost_addr), 8'(lost_addr >> 8)});
+      readback_min = 0;
+      dec_readback_min = 0;
+      check(readbacks.size() + dec_readbacks.size() == 1, "stimulus: readback not in flight");
+      readbacks.delete();
+      dec_readbacks.delete();
+      last_due = cycle;
+      dec_last_due = cycle;
+      wd_status.restoring = decoder ? 2'b10 : 2'b01;
+      wait_cycles(8);
+      wd_status.restoring = 2'b00;
+      model.readback = readback_before;
+      model.readback_uncorrectable = uncorrectable_before;
+      model.readback_valid = 1'b0;
+      reg_read(8'h18, 1);
+      reg_read(8'h16, 2);
+      reg_write(8'h14, {8'(next_addr), 8'(next_addr >> 8), 8'h3C, 8'hC3});
+      check_loads();
+      reg_read(8'h18, 1);
+      reg_read(8'h14, 6);
+    end
+
+    // a recovery while the store still owes an answer keeps the count, so the answer lands
+    for (int decoder = 0; decoder < 2; decoder++) begin
+      int unsigned addr;
+      addr = decoder ? DecBase + 50 : 50;
+      if (decoder) begin
+        dec_readback_min = 3000;
+        dec_store_hold_busy = 1'b1;
+      end else begin
+        readback_min = 3000;
+        store_hold_busy = 1'b1;
+      end
+      reg_write(8'h14, {8'(addr), 8'(addr >> 8)});
+      readback_min = 0;
+      dec_readback_min = 0;
+      check(readbacks.size() + dec_readbacks.size() == 1, "stimulus: readback not in flight");
+      wd_status.restoring = decoder ? 2'b10 : 2'b01;
+      wait_cycles(8);
+      wd_status.restoring = 2'b00;
+      wait (readbacks.size() == 0 && dec_readbacks.size() == 0);
+      wait_cycles(4);
+      store_hold_busy = 1'b0;
+      dec_store_hold_busy = 1'b0;
+      reg_read(8'h18, 1);
+      reg_read(8'h16, 2);
+    end
+
+    // The target's own reset in the address byte, a written byte, a read byte with SDA
+    // low and an acknowledge: SDA is released, no request is made during the reset, bytes
+    // already written stay written, the staged byte stays staged and the next START is
+    // answered.
+    $display("test: I2C target reset in mid-transfer");
+    set_rate(1000);
+    reg_write(8'h08, {8'h40});
+    reg_write(8'h0E, {8'hC3});
+    begin
+      bit acks[5];
+      logic [7:0] first_byte;
+      logic [7:0] second_byte;
+      logic [7:0] latency_before;
+
+      latency_before = cfg.latency;
+      fork
+        begin
+          i2c_start();
+          i2c_write_byte({TargetAddr, 1'b0}, acks[0]);
+          i2c_write_byte(8'h08, acks[1]);
+          i2c_write_byte(8'd77, acks[2]);
+          i2c_stop();
+        end
+        begin
+          @(posedge clk iff (u_i2c.state_q.mode == 3'd1 && u_i2c.state_q.bit_count == 4'd4));
+          i2c_recover();
+        end
+      join
+      check(!acks[0] && !acks[1] && !acks[2], "transfer acknowledged after a reset in its address");
+      check(cfg.latency == latency_before, "write made after a reset in the address byte");
+      reg_read(8'h08, 1);
+
+      fork
+        begin
+          i2c_start();
+          i2c_write_byte({TargetAddr, 1'b0}, acks[0]);
+          i2c_write_byte(8'h09, acks[1]);
+          i2c_write_byte(8'h11, acks[2]);
+          i2c_write_byte(8'h12, acks[3]);
+          i2c_write_byte(8'h13, acks[4]);
+          i2c_stop();
+        end
+        begin
+          @(posedge clk iff (u_i2c.state_q.mode == 3'd3 && u_i2c.state_q.pointer == 8'h0A &&
+                             u_i2c.state_q.bit_count == 4'd3));
+          i2c_recover();
+        end
+      join
+      model_write(8'h09, 8'h11);
+      check(acks[0] && acks[1] && acks[2] && !acks[3] && !acks[4], $sformatf(
+            "acknowledges %0b%0b%0b%0b%0b around a reset in a written byte", acks[0], acks[1],
+            acks[2], acks[3], acks[4]));
+      check(cfg.act_shift == 5'h11 && cfg.conv_shift == model.conv_shift,
+            "bytes around a reset in a written byte");
+      reg_read(8'h08, 4);
+
+      fork
+        begin
+          i2c_start();
+          i2c_write_byte({TargetAddr, 1'b0}, acks[0]);
+          i2c_write_byte(8'h08, acks[1]);
+          i2c_start();
+          i2c_write_byte({TargetAddr, 1'b1}, acks[2]);
+          i2c_read_byte(first_byte, 1'b1);
+          i2c_read_byte(second_byte, 1'b0);
+          i2c_stop();
+        end
+        begin
+          @(posedge clk iff (sda_oe && u_i2c.state_q.mode == 3'd4 && u_i2c.state_q.ack == 2'd0));
+          wait_cycles(3);
+          check(sda_oe, "stimulus: target no longer driving SDA low");
+          i2c_recover();
+        end
+      join
+      check(acks[0] && acks[1] && acks[2], "read transfer not acknowledged before the reset");
+      check(first_byte == 8'hFF && second_byte == 8'hFF, $sformatf(
+            "bytes %02h %02h read from a target reset while driving SDA low", first_byte,
+            second_byte));
+      reg_read(8'h08, 2);
+
+      fork
+        begin
+          i2c_start();
+          i2c_write_byte({TargetAddr, 1'b0}, acks[0]);
+          i2c_write_byte(8'h0D, acks[1]);
+          i2c_write_byte(8'h66, acks[2]);
+          i2c_stop();
+        end
+        begin
+          @(posedge clk iff (sda_oe && u_i2c.state_q.ack == 2'd1 && u_i2c.state_q.mode == 3'd2));
+          i2c_recover();
+        end
+      join
+      check(!acks[0], "address acknowledged by a target reset in its acknowledge");
+      check(cfg.align_len == model.align_len, "write made after a reset in the address acknowledge");
+
+      fork
+        begin
+          i2c_start();
+          i2c_write_byte({TargetAddr, 1'b0}, acks[0]);
+          i2c_write_byte(8'h0D, acks[1]);
+          i2c_write_byte(8'h5A, acks[2]);
+          i2c_write_byte(8'h77, acks[3]);
+          i2c_stop();
+        end
+        begin
+          @(posedge clk iff (sda_oe && u_i2c.state_q.ack == 2'd1 && u_i2c.state_q.pointer == 8'h0E));
+          i2c_recover();
+        end
+      join
+      model_write(8'h0D, 8'h5A);
+      check(acks[0] && acks[1] && !acks[2] && !acks[3], $sformatf(
+            "acknowledges %0b%0b%0b%0b around a reset in a data acknowledge", acks[0], acks[1],
+            acks[2], acks[3]));
+      check(cfg.align_len == 8'h5A && cfg.prbs_len == model.prbs_len,
+            "byte acknowledged by a reset target not written once");
+      reg_write(8'h0F, {8'h5A});
+      check(cfg.prbs_len == 16'h5AC3, "staged low byte lost to a reset of the target");
+      check_all_registers();
+    end
+
+    // a reset in the high byte of a wide write leaves the register alone and the low byte staged
+    $display("test: I2C target reset in the high byte of a wide write");
+    for (int param = 0; param < 2; param++) begin
+      bit acks[4];
+      logic [7:0] low_addr;
+      low_addr = param ? 8'h16 : 8'h0E;
+      if (param) reg_write(8'h14, {8'hC8, 8'h00});
+      fork
+        begin
+          i2c_start();
+          i2c_write_byte({TargetAddr, 1'b0}, acks[0]);
+          i2c_write_byte(low_addr, acks[1]);
+          i2c_write_byte(8'h77, acks[2]);
+          i2c_write_byte(8'h99, acks[3]);
+          i2c_stop();
+        end
+        begin
+          @(posedge clk iff (u_i2c.state_q.mode == 3'd3 && u_i2c.state_q.ack == 2'd0 &&
+                             u_i2c.state_q.pointer == low_addr + 8'd1 &&
+                             u_i2c.state_q.bit_count == 4'd5));
+          i2c_recover();
+        end
+      join
+      model_write(low_addr, 8'h77);
+      check(acks[0] && acks[1] && acks[2] && !acks[3], $sformatf(
+            "acknowledges %0b%0b%0b%0b around a reset in a high byte", acks[0], acks[1], acks[2],
+            acks[3]));
+      check(cfg.prbs_len == model.prbs_len, "PRBS_LEN written by half a wide write");
+      check_loads();
+      check_all_registers();
+      reg_write(low_addr + 8'd1, {8'h3E});
+      check_loads();
+      if (!param) check(cfg.prbs_len == 16'h3E77, "low byte staged before a reset of the target lost");
+      check_all_registers();
+    end
+
+    // A controller that stops in a read while the target drives a 0 leaves SDA low with SCL
+    // high. No START or STOP can form, so only the target's reset frees the bus.
+    $display("test: I2C target holding SDA for a stopped controller");
+    begin
+      bit acks[3];
+      int unsigned held;
+      i2c_start();
+      i2c_write_byte({TargetAddr, 1'b0}, acks[0]);
+      i2c_write_byte(8'h01, acks[1]);
+      i2c_start();
+      i2c_write_byte({TargetAddr, 1'b1}, acks[2]);
+      check(acks[0] && acks[1] && acks[2], "read of VERSION not acknowledged");
+      #(t_low);
+      check(sda_oe && !sda_line, "stimulus: target not driving bit 7 of VERSION");
+      scl_drive = 1'b1;
+      held = 0;
+      repeat (5000) begin
+        @(negedge clk);
+        if (sda_oe && !sda_line) held++;
+      end
+      check(held == 5000, $sformatf("SDA held low in %0d of 5000 cycles", held));
+      i2c_recover();
+      @(negedge clk);
+      check(!sda_oe && sda_line, "SDA not released by the target's reset");
+      check_all_registers();
+    end
+
+    // Two copies of the SDA drive upset at an idle bus. The target's own falling SDA forms a
+    // START, which releases the line, and the rising SDA then forms a STOP. Its checks of
+    // normal operation are off meanwhile.
+    $display("test: I2C target SDA drive upset at an idle bus");
+    begin
+      int unsigned held;
+      $assertoff(0, u_i2c);
+      @(negedge clk);
+      u_i2c.u_state.g_copy[0].value_q[$bits(bz_reg_req_t)] = 1'b1;
+      u_i2c.u_state.g_copy[2].value_q[$bits(bz_reg_req_t)] = 1'b1;
+      upset_armed = 1'b1;
+      upsets++;
+      held = 0;
+      repeat (200) begin
+        @(negedge clk);
+        if (sda_oe) held++;
+      end
+      check(held > 0 && held <= 32 && !sda_oe && sda_line, $sformatf(
+            "upset SDA drive held for %0d cycles", held));
+      check(u_i2c.state_q.mode == 3'd0, "target not idle after its own START and STOP");
+      $display("upset SDA drive released after %0d cycles", held);
+      $asserton(0, u_i2c);
+      check_all_registers();
+    end
 
     wait_cycles(10);
     $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycle);

@@ -1,14 +1,16 @@
 module tb_store_bench
   import bz_pkg::*;
 #(
-    parameter bit Decoder = 1'b0
+    parameter bit Decoder = 1'b0,
+    // as u_store in the top, which runs only the tests of the store's own reset
+    parameter bit EnableReset = 1'b0
 ) (
     output bit          done_o,
     output int unsigned checks_o,
     output int unsigned errors_o
 );
 
-  localparam string Name = Decoder ? "decoder" : "encoder";
+  localparam string Name = Decoder ? "decoder" : EnableReset ? "encoder enabled at reset" : "encoder";
   localparam param_map_t Map = Decoder ? DecoderMap : EncoderMap;
   localparam int unsigned Words = Decoder ? DecParamWords : ParamWords;
   localparam int unsigned Budget = Decoder ? DecScrubBudget : ScrubBudget;
@@ -17,7 +19,7 @@ module tb_store_bench
   localparam int unsigned LastAddr = Words - 1;
   // test_priority's words, past the scrub share's reports and the reserve's readbacks
   localparam int unsigned PriorityBase = Words - 220;
-  localparam int unsigned TestCount = 15;
+  localparam int unsigned TestCount = EnableReset ? 4 : 19;
   localparam int unsigned ReadbackLimit = 64;
   localparam int unsigned CycleLimit = 400000;
 
@@ -41,7 +43,7 @@ module tb_store_bench
   logic clk = 1'b0;
   logic [2:0] rst_n = 3'b000;
   bz_cfg_t cfg = '0;
-  logic enable = 1'b0;
+  logic enable = EnableReset;
   bz_ws_req_t ws_req = '0;
   bz_ws_rsp_t ws_rsp;
   bz_ws_status_t status;
@@ -68,6 +70,8 @@ module tb_store_bench
   int unsigned swept_rise_cycle = 0;
   int unsigned swept_rises = 0;
   int unsigned last_word_cycle = 0;
+  int unsigned round_log[$];
+  bit round_before = 1'b0;
 
   addr_t hit_fifo[$];
   bit flood = 1'b0;
@@ -75,8 +79,9 @@ module tb_store_bench
   int unsigned flood_high = Words - 2;
 
   bz_weight_store #(
-      .Map   (Map),
-      .Budget(Budget)
+      .Map        (Map),
+      .Budget     (Budget),
+      .EnableReset(EnableReset)
   ) dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -170,6 +175,11 @@ module tb_store_bench
       swept_rises++;
     end
     swept_before = status.swept;
+    if (status.ready && !ws_req.valid) check(0, "ready without a request");
+    if (status.ready && rst_n != 3'b111) check(0, "ready in reset");
+    if (status.round) round_log.push_back(cycle);
+    if (status.round && round_before) check(0, "round pulse longer than a cycle");
+    round_before = status.round;
     if (events.golden_corrected) corrected_events++;
     if (events.golden_uncorrectable) uncorrectable_events++;
     if (events.tmr_mismatch) mismatch_events++;
@@ -921,6 +931,287 @@ module tb_store_bench
     tests_run++;
   endtask
 
+  // a request held until the store takes it, as slow control drives it
+  task automatic hold_request(input bz_ws_req_t request, output int unsigned taken);
+    @(posedge clk);
+    ws_req <= request;
+    do @(negedge clk); while (!status.ready);
+    taken = cycle;
+    @(posedge clk);
+    ws_req <= '0;
+  endtask
+
+  task automatic hold_load(input addr_t addr, input data_t data, output int unsigned taken);
+    hold_request('{valid: 1'b1, write: 1'b1, addr: addr, data: data}, taken);
+  endtask
+
+  function automatic int unsigned count_rounds(input int unsigned from, input int unsigned to);
+    int unsigned count;
+    count = 0;
+    foreach (round_log[i]) if (round_log[i] >= from && round_log[i] <= to) count++;
+    return count;
+  endfunction
+
+  // held requests are taken in their second cycle, and a load waits while the budget is spent
+  task automatic test_ready();
+    int unsigned start;
+    int unsigned taken;
+    int unsigned wrap_read;
+    addr_t a;
+    data_t value;
+    data_t data;
+    logic uncorrectable;
+    int unsigned latency;
+
+    for (int i = 0; i < 6; i++) begin
+      a = addr_t'(300 + 11 * i);
+      value = data_t'($urandom);
+      @(negedge clk);
+      start = cycle;
+      hold_load(a, value, taken);
+      model[a] = value;
+      check(taken == start + 2, $sformatf("held load taken %0d cycles after it was presented",
+                                          taken - start - 1));
+      tick(2);
+      @(negedge clk);
+      check(dut.u_golden.mem[a] == encode(value), "held load not written");
+
+      @(negedge clk);
+      start = cycle;
+      hold_request('{valid: 1'b1, write: 1'b0, addr: a, data: '0}, taken);
+      check(taken == start + 2, $sformatf("held readback taken %0d cycles after it was presented",
+                                          taken - start - 1));
+      do @(negedge clk); while (!ws_rsp.valid && cycle < taken + 10);
+      check(ws_rsp.valid && cycle == taken + 4, $sformatf(
+            "readback answered %0d cycles after it was taken", cycle - taken));
+      check(ws_rsp.data == value && !ws_rsp.uncorrectable, "held readback data");
+    end
+
+    // a readback past the map is taken at once
+    @(negedge clk);
+    start = cycle;
+    hold_request('{valid: 1'b1, write: 1'b0, addr: addr_t'(Words + 5), data: '0}, taken);
+    check(taken == start + 1, "readback past the map not taken at once");
+
+    // spend the round's budget, then hold a load: no take until the sweep wraps
+    a = 12'd1100;
+    value = ~model[a];
+    exhaust_scrub_share();
+    for (int i = 0; i < ScrubReserve; i++) begin
+      readback(addr_t'(2000 + i), data, uncorrectable, latency);
+    end
+    clear_logs();
+    @(negedge clk);
+    start = cycle;
+    hold_load(a, value, taken);
+    check(taken > start + 100, $sformatf("load taken %0d cycles into a spent round",
+                                         taken - start));
+    wrap_read = 0;
+    foreach (port_ops[i]) begin
+      if (port_ops[i].cycle >= start && port_ops[i].cycle < taken && port_ops[i].addr == addr_t'(a)
+          && port_ops[i].we) begin
+        check(0, "load written before it was taken");
+      end
+      if (port_ops[i].cycle >= start && !port_ops[i].we && port_ops[i].addr == '0 && wrap_read == 0)
+        wrap_read = port_ops[i].cycle;
+    end
+    // word 0 is on the port in the cycle after its grant, which renews the budget
+    check(wrap_read != 0 && taken == wrap_read, $sformatf(
+          "load taken at %0d, sweep read of word 0 at %0d", taken, wrap_read));
+    tick(3);
+    @(negedge clk);
+    check(dut.u_golden.mem[a] == encode(value), "load held off by the budget not written");
+    model[a] = value;
+    tests_run++;
+  endtask
+
+  // one round pulse per pass, with the working-copy write of the last word
+  task automatic test_round();
+    int unsigned first;
+    int unsigned taken;
+    addr_t a;
+    clear_logs();
+    round_log.delete();
+    tick(3 * Words + 20);
+    @(negedge clk);
+    check(round_log.size() == 3, $sformatf("%0d round pulses in three idle passes",
+                                           round_log.size()));
+    for (int i = 1; i < round_log.size(); i++) begin
+      check(round_log[i] - round_log[i-1] == Words, $sformatf(
+            "idle round of %0d cycles", round_log[i] - round_log[i-1]));
+    end
+    foreach (round_log[i]) begin
+      bit seen;
+      seen = 1'b0;
+      foreach (writes[j]) if (writes[j].cycle == round_log[i] && 32'(writes[j].addr) == LastAddr)
+        seen = 1'b1;
+      check(seen, "round pulse without the write of the last word");
+    end
+
+    // A load with its scrub, a readback and a priority scrub of the last word take four
+    // cycles from the round. The scrub's write of the last word ends no round.
+    first = round_log[round_log.size()-1];
+    round_log.delete();
+    clear_logs();
+    a = 12'd700;
+    hold_load(a, model[a], taken);
+    tick(20);
+    hold_request('{valid: 1'b1, write: 1'b0, addr: a, data: '0}, taken);
+    hit_fifo.push_back(addr_t'(LastAddr));
+    tick(20);
+    @(negedge clk);
+    check(count_writes(addr_t'(LastAddr), 0, cycle) == 1, "stimulus: last word not scrubbed");
+    do @(negedge clk); while (round_log.size() == 0);
+    check(round_log[0] - first == Words + 4, $sformatf(
+          "round with a load, a readback and a scrub of %0d cycles", round_log[0] - first));
+
+    // no pulse while disabled, a full pass after the enable
+    @(negedge clk);
+    enable = 1'b0;
+    round_log.delete();
+    tick(Words + 20);
+    @(negedge clk);
+    check(round_log.size() == 0, "round pulse while disabled");
+    first = cycle;
+    enable = 1'b1;
+    do @(negedge clk); while (round_log.size() == 0 && cycle < first + 2 * Round);
+    check(round_log.size() == 1 && round_log[0] - first == Words + 4, $sformatf(
+          "first round %0d cycles after the enable", round_log[0] - first));
+    tests_run++;
+  endtask
+
+  // A reset in mid-sweep restarts at word 0 with queue and marks cleared, and the first
+  // round pulse after it ends a full pass. The golden words keep their contents.
+  task automatic test_reset_mid_sweep();
+    code_t snapshot[GoldenWords];
+    int unsigned released;
+    int unsigned first_read;
+    addr_t marked;
+    bit other_changed;
+
+    set_run(1'b1);
+    exhaust_scrub_share();
+    for (int i = 0; i < 4; i++) hit_fifo.push_back(addr_t'(PriorityBase + 60 + i));
+    marked = 12'd1900;
+    wait_sweep_read(12'd1000);
+    @(negedge clk);
+    dut.u_marks.bad_q[marked] = 1'b1;
+    check(dut.u_queue.queue_q != '0, "stimulus: no scrub waiting in the queue");
+    foreach (snapshot[i]) snapshot[i] = dut.u_golden.mem[i];
+    clear_logs();
+    round_log.delete();
+    reset_block(4);
+    released = cycle;
+    @(negedge clk);
+    check(dut.u_queue.queue_q == '0, "queue not cleared by the reset");
+    check(dut.u_marks.bad_q[marked] == 1'b0, "mark not cleared by the reset");
+    do @(negedge clk); while (round_log.size() == 0 && cycle < released + 2 * Round);
+    check(round_log.size() == 1, "no round pulse after the reset");
+    check(round_log[0] >= released + Words, $sformatf(
+          "first round pulse %0d cycles after the reset", round_log[0] - released));
+    first_read = 0;
+    foreach (port_ops[i]) begin
+      if (port_ops[i].cycle >= released && first_read == 0) begin
+        first_read = port_ops[i].cycle;
+        check(!port_ops[i].we && port_ops[i].addr == '0, $sformatf(
+              "first access after the reset to word %0d", port_ops[i].addr));
+      end
+      if (port_ops[i].cycle >= released && 32'(port_ops[i].addr) >= PriorityBase + 60 &&
+          32'(port_ops[i].addr) < PriorityBase + 64 && port_ops[i].cycle < round_log[0] - 1000) begin
+        check(0, "queued scrub served after the reset");
+      end
+    end
+    begin
+      int unsigned after[$];
+      foreach (writes[i]) if (writes[i].cycle >= released && writes[i].cycle <= round_log[0])
+        after.push_back(i);
+      check(after.size() == Words, $sformatf("%0d writes in the pass after the reset",
+                                             after.size()));
+      foreach (after[i]) begin
+        check(32'(writes[after[i]].addr) == i, $sformatf("pass after the reset wrote word %0d at step %0d",
+                                                        writes[after[i]].addr, i));
+      end
+    end
+    other_changed = 1'b0;
+    foreach (snapshot[i]) if (dut.u_golden.mem[i] != snapshot[i]) other_changed = 1'b1;
+    check(!other_changed, "golden word changed by the reset");
+    set_run(1'b0);
+    tests_run++;
+  endtask
+
+  // A load held by slow control meets a reset in each cycle around its take. It is written
+  // either way: before the reset if it was taken, after it otherwise.
+  task automatic test_load_across_reset();
+    code_t snapshot[GoldenWords];
+    for (int offset = 0; offset < 6; offset++) begin
+      addr_t a;
+      data_t value;
+      int unsigned presented;
+      int unsigned taken;
+      int unsigned reset_at;
+      bit other_changed;
+      a = addr_t'(950 + offset);
+      value = ~model[a];
+      tick(50 + $urandom % 50);
+      @(negedge clk);
+      foreach (snapshot[i]) snapshot[i] = dut.u_golden.mem[i];
+      presented = cycle + 1;
+      fork
+        hold_load(a, value, taken);
+        begin
+          @(posedge clk);
+          repeat (offset) @(posedge clk);
+          rst_n <= 3'b000;
+          reset_at = cycle + 1;
+          tick(4);
+          rst_n <= 3'b111;
+        end
+      join
+      tick(5);
+      @(negedge clk);
+      model[a] = value;
+      other_changed = 1'b0;
+      foreach (snapshot[i]) if (i != a && dut.u_golden.mem[i] != snapshot[i]) other_changed = 1'b1;
+      check(!other_changed, $sformatf("reset %0d cycles into a load changed another word", offset));
+      check(dut.u_golden.mem[a] == encode(value), $sformatf(
+            "load met by a reset %0d cycles after it was presented was lost", offset));
+      check((taken < reset_at) == (offset >= 2), $sformatf(
+            "reset %0d cycles after the load: taken at %0d, reset at %0d", offset, taken, reset_at));
+      $display("%s: reset %0d cycles after a held load: taken %0s the reset", Name, offset,
+               taken < reset_at ? "before" : "after");
+    end
+
+    // a readback taken just before a reset gets no answer, one held through it does
+    for (int offset = 1; offset <= 2; offset++) begin
+      addr_t a;
+      int unsigned taken;
+      int unsigned answers;
+      a = 12'd960;
+      answers = 0;
+      fork
+        hold_request('{valid: 1'b1, write: 1'b0, addr: a, data: '0}, taken);
+        begin
+          @(posedge clk);
+          repeat (offset) @(posedge clk);
+          rst_n <= 3'b000;
+          tick(4);
+          rst_n <= 3'b111;
+        end
+        repeat (20) begin
+          @(negedge clk);
+          if (ws_rsp.valid) begin
+            answers++;
+            check(ws_rsp.data == model[a], "readback after a reset answered wrong data");
+          end
+        end
+      join
+      check(answers == (offset == 1 ? 1 : 0), $sformatf(
+            "readback met by a reset %0d cycles after it was presented: %0d answers", offset,
+            answers));
+    end
+    tests_run++;
+  endtask
+
   // disabled from reset with random golden words, as after power-up
   task automatic test_disabled();
     bz_ws_status_t status_before;
@@ -1119,7 +1410,7 @@ module tb_store_bench
   endtask
 
   initial begin
-    void'($urandom(Decoder ? 32'd2027 : 32'd2026));
+    void'($urandom(Decoder ? 32'd2027 : EnableReset ? 32'd2028 : 32'd2026));
 
     // the port flops are not reset, so the first edge may run one random access
     tick(3);
@@ -1128,21 +1419,27 @@ module tb_store_bench
     rst_n <= 3'b111;
     tick(5);
 
-    test_disabled();
-    test_enable();
-    test_sweep();
-    test_readback();
-    test_write_back();
-    test_load_cancels_write_back();
-    test_stale_uncorrectable();
-    test_uncorrectable();
-    test_disable_keeps_log();
-    test_priority();
-    test_held_write_back();
-    test_load_meets_scrub();
-    test_flood();
-    test_reset();
-    test_upsets();
+    if (!EnableReset) begin
+      test_disabled();
+      test_enable();
+      test_sweep();
+      test_readback();
+      test_write_back();
+      test_load_cancels_write_back();
+      test_stale_uncorrectable();
+      test_uncorrectable();
+      test_disable_keeps_log();
+      test_priority();
+      test_held_write_back();
+      test_load_meets_scrub();
+      test_flood();
+      test_reset();
+      test_upsets();
+    end
+    test_ready();
+    test_round();
+    test_reset_mid_sweep();
+    test_load_across_reset();
 
     $display("%s: worst readback latency %0d cycles", Name, worst_latency);
     $display("%s: %0d tests, %0d checks, %0d errors, %0d cycles", Name, tests_run, checks, errors,
