@@ -25,6 +25,13 @@ module bz_top
 
   logic [2:0] rst_n;
   logic [2:0] rst_store_n;
+  logic [NumScopes-1:0][2:0] recover_n;
+  logic [2:0] grid_rst_n;
+  logic [2:0] store_rst_n;
+  logic [2:0] dec_store_rst_n;
+  logic [2:0] readout_rst_n;
+  logic [2:0] buffer_read_rst_n;
+  logic [2:0] i2c_rst_n;
 
   bz_cfg_t cfg;
   bz_slot_t slot;
@@ -52,7 +59,10 @@ module bz_top
   bz_hist_score_t hist_score;
   bz_hist_req_t hist_req;
   bz_hist_rsp_t hist_rsp;
+  bz_verdict_t verdict;
+  bz_wd_status_t wd_status;
   logic throttle;
+  logic held;
   logic training;
   logic [CrossingWidth-1:0] snap_crossing;
   logic [PeriodWidth-1:0] snap_period;
@@ -77,6 +87,7 @@ module bz_top
   bz_events_t regfile_events;
   bz_events_t seu_events;
   bz_events_t hist_events;
+  bz_events_t watchdog_events;
   bz_events_t events;
 
   // resets: the weight store's also asserts on an edge, see the design notes
@@ -96,10 +107,19 @@ module bz_top
       .rst_no(rst_store_n)
   );
 
+  // recovery resets, copy k of each scope from copy k of the watchdog's request
+  assign grid_rst_n = rst_n & recover_n[ScopeGrid];
+  assign store_rst_n = rst_store_n & recover_n[ScopeStore];
+  assign dec_store_rst_n = rst_store_n & recover_n[ScopeDecStore];
+  assign readout_rst_n = rst_n & recover_n[ScopeReadout];
+  assign buffer_read_rst_n = rst_n & recover_n[ScopeGrid] & recover_n[ScopeReadout];
+  assign i2c_rst_n = rst_n & recover_n[ScopeI2c];
+
   // slot grid and fast commands
   bz_timing u_timing (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .grid_rst_ni    (grid_rst_n),
       .fe_valid_i     (fe_valid_i),
       .fe_first_i     (fe_first_i),
       .fc_valid_i     (fc_valid_i),
@@ -116,17 +136,19 @@ module bz_top
   // encoder datapath
   bz_encoder u_encoder (
       .clk_i        (clk_i),
-      .rst_ni       (rst_n),
+      .rst_ni       (grid_rst_n),
       .fe_valid_i   (fe_valid_i),
       .fe_first_i   (fe_first_i),
       .fe_data_i    (fe_data_i),
       .slot_i       (slot),
       .cfg_i        (cfg),
+      .wd_i         (wd_status),
       .param_wr_i   (param_wr),
       .param_hit_o  (param_hit),
       .lb_wr_o      (lb_wr),
       .lb_meta_wr_o (lb_meta_wr),
       .trig_req_o   (trig_req),
+      .verdict_o    (verdict),
       .dec_latents_o(dec_latents),
       .dec_act_o    (dec_act),
       .dec_rsp_i    (dec_rsp),
@@ -137,7 +159,7 @@ module bz_top
   // decoder beside the scorer
   bz_decoder u_decoder (
       .clk_i      (clk_i),
-      .rst_ni     (rst_n),
+      .rst_ni     (grid_rst_n),
       .cfg_i      (cfg),
       .latents_i  (dec_latents),
       .act_i      (dec_act),
@@ -149,9 +171,10 @@ module bz_top
 
   bz_trig_framer u_framer (
       .clk_i       (clk_i),
-      .rst_ni      (rst_n),
+      .rst_ni      (grid_rst_n),
       .cmd_i       (cmd),
       .cfg_i       (cfg),
+      .train_i     (wd_status.train),
       .trig_req_i  (trig_req),
       .throttle_i  (throttle),
       .trig_valid_o(trig_valid_o),
@@ -166,7 +189,7 @@ module bz_top
       .EnableReset(1'b1)
   ) u_store (
       .clk_i      (clk_i),
-      .rst_ni     (rst_store_n),
+      .rst_ni     (store_rst_n),
       .cfg_i      (cfg),
       .enable_i   (1'b1),
       .ws_req_i   (ws_req),
@@ -182,7 +205,7 @@ module bz_top
       .Budget(DecScrubBudget)
   ) u_dec_store (
       .clk_i      (clk_i),
-      .rst_ni     (rst_store_n),
+      .rst_ni     (dec_store_rst_n),
       .cfg_i      (cfg),
       .enable_i   (decoder_enabled(cfg)),
       .ws_req_i   (dec_ws_req),
@@ -206,6 +229,8 @@ module bz_top
   bz_latency_buffer u_buffer (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
+      .grid_rst_ni (grid_rst_n),
+      .read_rst_ni (buffer_read_rst_n),
       .slot_i      (slot),
       .lb_wr_i     (lb_wr),
       .lb_meta_wr_i(lb_meta_wr),
@@ -215,26 +240,28 @@ module bz_top
   );
 
   bz_readout u_readout (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .slot_i    (slot),
-      .cmd_i     (cmd),
-      .cfg_i     (cfg),
-      .rd_req_o  (rd_req),
-      .rd_rsp_i  (rd_rsp),
-      .throttle_o(throttle),
-      .ro_valid_o(ro_valid_o),
-      .ro_ready_i(ro_ready_i),
-      .ro_first_o(ro_first_o),
-      .ro_last_o (ro_last_o),
-      .ro_data_o (ro_data_o),
-      .events_o  (readout_events)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .readout_rst_ni(readout_rst_n),
+      .slot_i        (slot),
+      .cmd_i         (cmd),
+      .cfg_i         (cfg),
+      .rd_req_o      (rd_req),
+      .rd_rsp_i      (rd_rsp),
+      .throttle_o    (throttle),
+      .held_o        (held),
+      .ro_valid_o    (ro_valid_o),
+      .ro_ready_i    (ro_ready_i),
+      .ro_first_o    (ro_first_o),
+      .ro_last_o     (ro_last_o),
+      .ro_data_o     (ro_data_o),
+      .events_o      (readout_events)
   );
 
   // slow control
   bz_i2c_target u_i2c (
       .clk_i     (clk_i),
-      .rst_ni    (rst_n),
+      .rst_ni    (i2c_rst_n),
       .scl_i     (scl_i),
       .sda_i     (sda_i),
       .i2c_addr_i(i2c_addr_i),
@@ -267,6 +294,7 @@ module bz_top
       .sticky_clear_o  (sticky_clear),
       .hist_req_o      (hist_req),
       .hist_rsp_i      (hist_rsp),
+      .wd_status_i     (wd_status),
       .events_o        (regfile_events)
   );
 
@@ -285,10 +313,31 @@ module bz_top
       .events_o  (hist_events)
   );
 
+  // watchdog, reset only by the hard reset
+  bz_watchdog u_watchdog (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .fe_valid_i    (fe_valid_i),
+      .fe_first_i    (fe_first_i),
+      .slot_i        (slot),
+      .cmd_i         (cmd),
+      .trig_first_i  (trig_first_o),
+      .trig_req_i    (trig_req),
+      .verdict_i     (verdict),
+      .store_status_i({dec_ws_status, ws_status}),
+      .held_i        (held),
+      .ro_valid_i    (ro_valid_o),
+      .sda_oe_i      (sda_oe_o),
+      .recover_no    (recover_n),
+      .status_o      (wd_status),
+      .events_o      (watchdog_events)
+  );
+
   // event counters and flags
   assign events = timing_events | encoder_events | decoder_events | framer_events |
                   store_events | dec_store_events | buffer_events | readout_events | i2c_events |
-                  regfile_events | seu_events | hist_events;
+                  regfile_events | seu_events | hist_events | watchdog_events;
 
   bz_seu_mgr u_seu (
       .clk_i           (clk_i),
@@ -303,12 +352,13 @@ module bz_top
 
 `ifndef SYNTHESIS
 
-  // slot grid rebuilt from the ports, on the voted reset of the units
+  // slot grid rebuilt from the ports on the grid's voted reset, records on the readout's
   localparam int unsigned CheckTriggerLatency = 32;
   localparam int unsigned CheckCountWidth = 5;
   localparam int unsigned CheckDecoderCycles = 15;
 
-  logic                           check_rst_n;
+  logic                           check_grid_rst_n;
+  logic                           check_readout_rst_n;
   logic                           check_locked;
   logic [         PhaseWidth-1:0] check_phase;
   logic                           check_word3;
@@ -319,13 +369,18 @@ module bz_top
   logic [    CheckCountWidth-1:0] check_length;
   logic [    CheckCountWidth-1:0] check_header_length;
 
-  bz_rst_vote u_check_rst_vote (
-      .rst_ni(rst_n),
-      .rst_no(check_rst_n)
+  bz_rst_vote u_check_grid_vote (
+      .rst_ni(grid_rst_n),
+      .rst_no(check_grid_rst_n)
   );
 
-  always_ff @(posedge clk_i or negedge check_rst_n) begin
-    if (!check_rst_n) begin
+  bz_rst_vote u_check_readout_vote (
+      .rst_ni(readout_rst_n),
+      .rst_no(check_readout_rst_n)
+  );
+
+  always_ff @(posedge clk_i or negedge check_grid_rst_n) begin
+    if (!check_grid_rst_n) begin
       check_locked <= 1'b0;
       check_phase  <= '0;
     end else if (check_locked || (fe_valid_i && fe_first_i)) begin
@@ -336,21 +391,21 @@ module bz_top
 
   assign check_word3 = check_locked && check_phase == PhaseWidth'(3);
 
-  always_ff @(posedge clk_i or negedge check_rst_n) begin
-    if (!check_rst_n) begin
+  always_ff @(posedge clk_i or negedge check_grid_rst_n) begin
+    if (!check_grid_rst_n) begin
       check_word3_history <= '0;
     end else begin
       check_word3_history <= {check_word3_history[CheckTriggerLatency-2:0], check_word3};
     end
   end
 
-  // records as the receiver sees them
+  // records as the receiver sees them, restarted by a readout recovery that cuts one
   assign ro_transfer = ro_valid_o && ro_ready_i;
   assign check_header_length = (ro_data_o[31:28] == RecData) ? CheckCountWidth'(RecordWords) :
       CheckCountWidth'(ShortRecordWords);
 
-  always_ff @(posedge clk_i or negedge check_rst_n) begin
-    if (!check_rst_n) begin
+  always_ff @(posedge clk_i or negedge check_readout_rst_n) begin
+    if (!check_readout_rst_n) begin
       check_in_record <= 1'b0;
       check_words     <= '0;
       check_length    <= '0;
@@ -365,65 +420,102 @@ module bz_top
     end
   end
 
+  // verible splits system calls inside properties, so this block keeps its own layout
+  // verilog_format: off
+
   // trigger link
   a_trig_word0_latency :
-  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+  assert property (@(posedge clk_i) disable iff (!check_grid_rst_n)
       check_word3 |-> ##CheckTriggerLatency (trig_valid_o && trig_first_o));
 
   a_trig_word0_only_after_word3 :
-  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+  assert property (@(posedge clk_i) disable iff (!check_grid_rst_n)
       trig_first_o |-> check_word3_history[CheckTriggerLatency-1]);
 
   a_trig_first_valid :
-  assert property (@(posedge clk_i) disable iff (!check_rst_n) trig_first_o |-> trig_valid_o);
+  assert property (@(posedge clk_i) disable iff (!check_grid_rst_n)
+      trig_first_o |-> trig_valid_o);
 
   a_trig_valid_starts_word0 :
-  assert property (@(posedge clk_i) disable iff (!check_rst_n) $rose(trig_valid_o) |-> trig_first_o);
+  assert property (@(posedge clk_i) disable iff (!check_grid_rst_n)
+      $rose(trig_valid_o) |-> trig_first_o);
 
   a_trig_valid_held :
-  assert property (@(posedge clk_i) disable iff (!check_rst_n) trig_valid_o |=> trig_valid_o);
+  assert property (@(posedge clk_i) disable iff (!check_grid_rst_n)
+      trig_valid_o |=> trig_valid_o);
 
   // the decoder answers every slot in cycle 28, enabled or not, so the encoder never sees a
   // missing response
   a_decoder_answers :
-  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+  assert property (@(posedge clk_i) disable iff (!check_grid_rst_n)
       dec_latents.valid |-> ##CheckDecoderCycles dec_rsp.valid);
 
   // readout handshake
   a_ro_valid_known :
-  assert property (@(posedge clk_i) disable iff (!check_rst_n) !$isunknown(ro_valid_o));
+  assert property (@(posedge clk_i) disable iff (!check_readout_rst_n)
+      !$isunknown(ro_valid_o));
 
   a_ro_framing_known :
-  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+  assert property (@(posedge clk_i) disable iff (!check_readout_rst_n)
       ro_valid_o |-> !$isunknown({ro_first_o, ro_last_o}));
 
   a_ro_held_until_ready :
-  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+  assert property (@(posedge clk_i) disable iff (!check_readout_rst_n)
       ro_valid_o && !ro_ready_i |=> ro_valid_o && $stable(ro_first_o) && $stable(ro_last_o) &&
       $stable(ro_data_o));
 
   // record framing
   a_ro_first_outside_record :
-  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+  assert property (@(posedge clk_i) disable iff (!check_readout_rst_n)
       ro_transfer && ro_first_o |-> !check_in_record);
 
   a_ro_header_opens_record :
-  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+  assert property (@(posedge clk_i) disable iff (!check_readout_rst_n)
       ro_transfer && !check_in_record |-> ro_first_o && !ro_last_o);
 
   a_ro_header_type :
-  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+  assert property (@(posedge clk_i) disable iff (!check_readout_rst_n)
       ro_transfer && ro_first_o |->
       ro_data_o[31:28] == RecData || ro_data_o[31:28] == RecNoData ||
       ro_data_o[31:28] == RecEmpty);
 
   a_ro_last_ends_record :
-  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+  assert property (@(posedge clk_i) disable iff (!check_readout_rst_n)
       ro_transfer && check_in_record && ro_last_o |-> check_words + 1'b1 == check_length);
 
   a_ro_record_not_longer :
-  assert property (@(posedge clk_i) disable iff (!check_rst_n)
+  assert property (@(posedge clk_i) disable iff (!check_readout_rst_n)
       ro_transfer && check_in_record && !ro_last_o |-> check_words + 1'b1 < check_length);
+
+  // a recovery resets the units of its scope and no other, compared copy by copy
+  a_hard_reset_units :
+  assert property (@(posedge clk_i)
+      u_regfile.rst_ni == rst_n && u_seu.rst_ni == rst_n && u_hist.rst_ni == rst_n &&
+      u_watchdog.rst_ni == rst_n && u_timing.rst_ni == rst_n && u_buffer.rst_ni == rst_n &&
+      u_readout.rst_ni == rst_n);
+
+  a_grid_scope :
+  assert property (@(posedge clk_i)
+      u_timing.grid_rst_ni == (rst_n & recover_n[ScopeGrid]) &&
+      u_encoder.rst_ni == (rst_n & recover_n[ScopeGrid]) &&
+      u_decoder.rst_ni == (rst_n & recover_n[ScopeGrid]) &&
+      u_framer.rst_ni == (rst_n & recover_n[ScopeGrid]) &&
+      u_buffer.grid_rst_ni == (rst_n & recover_n[ScopeGrid]));
+
+  a_store_scopes :
+  assert property (@(posedge clk_i)
+      u_store.rst_ni == (rst_store_n & recover_n[ScopeStore]) &&
+      u_dec_store.rst_ni == (rst_store_n & recover_n[ScopeDecStore]));
+
+  a_readout_scope :
+  assert property (@(posedge clk_i)
+      u_readout.readout_rst_ni == (rst_n & recover_n[ScopeReadout]) &&
+      u_buffer.read_rst_ni == (rst_n & recover_n[ScopeGrid] & recover_n[ScopeReadout]));
+
+  a_i2c_scope :
+  assert property (@(posedge clk_i) u_i2c.rst_ni == (rst_n & recover_n[ScopeI2c]));
+
+  // verilog_format: on
 
 `endif
 
