@@ -170,7 +170,7 @@ SYNTH_DIR = $(abspath $(BUILD))/$(if $(filter bz_top,$(SYNTH_TOP)),synth,synth-$
 # instances of bz_top that must each keep triplicated registers in the netlist
 TMR_UNITS := u_rst_sync u_rst_sync_store u_timing u_encoder u_decoder u_decoder.u_dense \
 	u_decoder.u_tconv u_decoder.u_error u_framer u_store u_dec_store u_buffer u_readout u_i2c \
-	u_regfile u_seu u_hist
+	u_regfile u_seu u_hist u_watchdog
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
@@ -213,7 +213,7 @@ gate-rtl:
 # place and route of single blocks with the OpenROAD flow, outside the per-landing check
 PNR_BLOCK ?= bz_latency_buffer bz_capture_lane bz_scorer bz_conv_filter bz_dense_latent \
 	bz_dec_dense_group bz_dec_tconv_filter bz_dec_error bz_dec_act_delay bz_trig_framer \
-	bz_score_hist
+	bz_score_hist bz_watchdog
 PNR_CORES ?= 4
 
 pnr:
