@@ -8,6 +8,7 @@
 #   scripts/mutants.sh verdict RESULTS          closing check over the output of run
 #   scripts/mutants.sh count RESULTS            the same, leaving survivors to judge
 #   scripts/mutants.sh judge RESULT             one row's result
+#   scripts/mutants.sh relocate                 sets each row's line to where its text now stands
 # A row is killed when its test fails after a clean build; a build error is reported, never a kill.
 set -u
 table=dv/mutants/table.tsv
@@ -48,6 +49,7 @@ test_of() {
     rtl/slowctrl/*) echo unit-slowctrl ;;
     rtl/buffer/*|rtl/readout/*) echo unit-readout ;;
     rtl/hist/*) echo unit-hist ;;
+    rtl/watchdog/*) echo unit-watchdog ;;
     *) echo top-main ;;
   esac
 }
@@ -222,12 +224,41 @@ run_one() {
   fi
 }
 
+# A row's line becomes the line of its file whose text, without leading blanks, is the row's
+# old text, the one nearest the recorded line when it stands more than once. Rows whose text
+# is gone keep their line and are listed, and the command fails.
+relocate() {
+  local moved status
+  moved=$(awk -F'\t' -v OFS='\t' '
+    function distance(n) { return n > $4 ? n - $4 : $4 - n }
+    NR == 1 { print; next }
+    {
+      if (!($3 in size)) {
+        size[$3] = 0
+        while ((getline text < $3) > 0) { sub(/^[ \t]+/, "", text); text_of[$3, ++size[$3]] = text }
+        close($3)
+      }
+      best = 0
+      for (n = 1; n <= size[$3]; n++)
+        if (text_of[$3, n] == $5 && (!best || distance(n) < distance(best))) best = n
+      if (best) $4 = best
+      else { print $1 " GONE " $3 ":" $4 > "/dev/stderr"; gone = 1 }
+      print
+    }
+    END { exit gone }' "$table")
+  status=$?
+  [ "$status" -le 1 ] || return "$status"
+  printf '%s\n' "$moved" > "$table"
+  return $status
+}
+
 waivers() {
   sed -e 's/#.*//' dv/mutants/waivers.txt | awk 'NF { print $1 }'
 }
 
 case "${1:-}" in
   draw) draw "$2" "$3" "${4:-}" ;;
+  relocate) relocate ;;
   run)
     shift
     ids=("$@")
@@ -273,5 +304,5 @@ case "${1:-}" in
       *) exit 1 ;;
     esac
     ;;
-  *) echo "usage: $0 draw COUNT SEED [KIND] | run [ID ...] | verdict RESULTS | count RESULTS | judge RESULT"; exit 2 ;;
+  *) echo "usage: $0 draw COUNT SEED [KIND] | run [ID ...] | verdict RESULTS | count RESULTS | judge RESULT | relocate"; exit 2 ;;
 esac

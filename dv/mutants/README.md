@@ -42,11 +42,16 @@ of one change. A file that the revision does not hold counts as added whole.
 | M59 to M66 | 9 | lines added by the dead-channel mask (`draw 8 9` with `DRAW_SINCE=2a12dc9`). `DRAW_CONTROL` names `bz_capture.sv`, whose side-band, parity stage ties, quarter and suspect logic are control logic, and the register file. `DRAW_DATAPATH` names `bz_capture_lane.sv` and `bz_capture_mask.sv`. The package and `bz_conv.sv`, which the change also touched, hold no candidate line. No row fell in the register file |
 | M67 to M74 | 10 | lines added by the latent widths (`draw 8 10` with `DRAW_SINCE=eea14e0`). `DRAW_CONTROL` names the register file and `bz_trig_framer.sv`, whose format copy, width select and training step are control logic, and `DRAW_DATAPATH` names `bz_dense_latent.sv` and `bz_prbs7.sv`. No row fell in the register file |
 | M75 to M82 | 11 | lines added by the score histogram (`draw 8 11` with `DRAW_SINCE=98ae190`). `DRAW_CONTROL` names the register file, the SEU manager and the control ranges of `bz_score_hist.sv` (the swap, pointer, sequence and latch registers, the request's verdict, the write and mark decisions, the marks and the events), and `DRAW_DATAPATH` the encoder, scorer and decoder files and the datapath ranges of `bz_score_hist.sv` (the binning, the bin registers, the source select, the increment, the bank writes and the host read). M79 fell on a line of the decoder's error stage that the change touched without changing its logic |
+| M83 to M90 | 12 | lines added by the watchdog and its recoveries (`draw 8 12` with `DRAW_SINCE=c5f225e`). `DRAW_CONTROL` names the scope state, locked record, sequencer, reset lines, tag, rounds and status ranges of `bz_watchdog.sv`, the cut copy and held flag of `bz_accept_ctrl.sv`, the held requests, load refusal and restoring ranges of the register file, and the files of `rtl/store` and `rtl/timing`. `DRAW_DATAPATH` names `bz_wd_monitor.sv`, the verdict delay, FRAME check and monitor inputs of `bz_watchdog.sv`, and the drop, owed and lost arithmetic of `bz_accept_ctrl.sv`. All four control rows and three datapath rows fell in `bz_watchdog.sv`, and M85 left the table |
+| M91 | 13 | one control row in place of M85 (`draw 1 13 control` with the files and revision of seed 12) |
 
 ## Rows that leave the table
 
 Rows that have been run keep their fault text. Their line number is updated when lines
-above it move, so that a text that stands twice in a file still names the drawn line. A row leaves the table only when it can
+above it move, so that a text that stands twice in a file still names the drawn line.
+`scripts/mutants.sh relocate` sets each row's line to the line that holds its text, the
+one nearest the old line when there are several, and fails listing the rows whose text is
+gone. A row leaves the table only when it can
 never give a verdict, that is when it does not build or its line is gone for good.
 It is then moved whole to `removed.tsv` with the reason, and a new row of the same
 kind is drawn with a seed not used before. The draw numbers new rows after the
@@ -62,3 +67,4 @@ highest number in `table.tsv` and `removed.tsv`, so a number is never reused.
 | M34 | its line went when the weight check was narrowed to the lanes that the shape reads, and the line now tests `row_errors_used`, which is another fault |
 | M20 | its line went when the lane stages were merged, and the difference is now clamped from the borrow of one subtraction, which is another fault |
 | M27 | its line went when each parity check was tied to the stage of the word that its register holds, and the energy register is now checked in stage 2 by another line |
+| M85 | does not build, because the unit testbench upsets the copies of each reset line in `g_line[s].g_copy[k]`, which the mutated loop no longer generates |
