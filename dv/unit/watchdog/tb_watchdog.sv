@@ -823,6 +823,53 @@ module tb_watchdog;
     scenarios++;
   endtask
 
+  // slot 0 with the lock word as its only word counts for LOCK, after a FRAME trip and again
+  // after the LOCK trip that follows
+  task automatic lock_lone_word();
+    longint lock_cycle;
+    longint frame_trip;
+    longint relock[2];
+    longint trip[2];
+    bit lone;
+    wait_lock(lock_cycle);
+    wait_until(lock_cycle + 4 * 12);
+    clear_logs();
+
+    sparse_fixed = 4'b0001;
+    sparse_mask = 4'b0001;
+    frame_trip = n_cycle + 2;
+    misplace_cycle = frame_trip;
+    wait_until(frame_trip + 2);
+    misplace_cycle = Never;
+    sparse = 1'b1;
+
+    for (int i = 0; i < 2; i++) begin
+      wait_lock(relock[i]);
+      trip[i] = relock[i] + 4 * LockBound + 1;
+      wait_until(relock[i] + 8);
+      lone = h_fe_first[relock[i]];
+      for (int p = 0; p < 8; p++) lone &= h_fe_valid[relock[i]+p] == (p % 4 == 0);
+      check(lone, "relock on a lone first word, first words only after it");
+      wait_until(trip[i] + 2);
+    end
+    sparse = 1'b0;
+    sparse_fixed = '0;
+    wait_cycles(30);
+
+    check(q_trip[MonFrame].size() == 1 && q_trip[MonFrame][0] == frame_trip,
+          "FRAME trips once to unlock the grid");
+    check(relock[0] >= frame_trip + 6 && relock[1] >= trip[0] + 6, "relock after each reset");
+    check(
+        q_trip[MonLock].size() == 2 && q_trip[MonLock][0] == trip[0] &&
+              q_trip[MonLock][1] == trip[1],
+        "LOCK trips in phase 1 after the bound of slots from slot 0 of the relock");
+    check(
+        q_low[ScopeGrid].size() == 3 && q_low[ScopeGrid][1] == trip[0] + 2 &&
+              q_low[ScopeGrid][2] == trip[1] + 2,
+        "grid lines low after each LOCK trip");
+    scenarios++;
+  endtask
+
   task automatic frame_exact();
     longint lock_cycle;
     longint trip;
@@ -1445,6 +1492,7 @@ module tb_watchdog;
     scrub_exact();
     restoring_check();
     lock_exact();
+    lock_lone_word();
     frame_exact();
     priority_check();
     enable_check();
@@ -1473,7 +1521,7 @@ module tb_watchdog;
 
     $display("model compares %0d, checks %0d, scenarios %0d, upsets %0d, errors %0d", compares,
              checks, scenarios, upsets, errors);
-    if (errors == 0 && scenarios == 17 && upsets > 0) begin
+    if (errors == 0 && scenarios == 18 && upsets > 0) begin
       $display("TEST PASSED");
       $finish;
     end else begin
