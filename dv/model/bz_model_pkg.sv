@@ -18,7 +18,7 @@ package bz_model_pkg;
   typedef logic [7:0] bz_byte_queue_t[$];
 
   // register map version the model expects
-  localparam bit [7:0] ModelVersion = 8'h06;
+  localparam bit [7:0] ModelVersion = 8'h07;
 
   typedef enum int {
     FcGood,
@@ -454,6 +454,7 @@ package bz_model_pkg;
       cfg.shape = ShapeReset;
       cfg.dead_mask = '0;
       cfg.hist_setup = HistSetupReset;
+      cfg.watchdog = WatchdogReset;
       return cfg;
     endfunction
 
@@ -1186,9 +1187,9 @@ package bz_model_pkg;
     // data record of 27 words, trailer flags in bits 31:28
     static function ro_word_queue_t data_record(
         bit [23:0] event_number, bit raw_suspect, bit no_frame, bit [11:0] crossing,
-        bit [2:0] period_low, frame_vector_t raw, bit [3:0] trailer_flags);
+        bit [2:0] period_low, frame_vector_t raw, bit [3:0] trailer_flags, bit unsync = 1'b0);
       ro_word_queue_t words;
-      words.push_back({RecData, raw_suspect, no_frame, 2'b00, event_number});
+      words.push_back({RecData, raw_suspect, no_frame, unsync, 1'b0, event_number});
       words.push_back({crossing, period_low, 17'd0});
       for (int k = 0; k < 24; k++) words.push_back(raw[32*k+:32]);
       words.push_back({trailer_flags, 12'd0, 16'd0});
@@ -1247,6 +1248,12 @@ package bz_model_pkg;
     bit [6:0] prbs_after;
     int training_number;
     bit decoder_on;
+    // crossing and period unsynchronized after a grid recovery
+    bit unsync;
+    // the frame never left: cut off or never requested because of a grid recovery
+    bit lost;
+    // the request reached the framer marked as a slot without a frame
+    bit sent_idle;
   endclass
 
   // counter sticky flag of each event counter, -1 for none
@@ -1264,6 +1271,8 @@ package bz_model_pkg;
       CntHistCorrected: return StickyHistCorrected;
       CntHistUncorrectable: return StickyHistUncorrectable;
       CntHistParityHits: return StickyHistParity;
+      CntSefiRecoveries: return -1;
+      CntI2cTimeouts: return StickyWdI2c;
       default: return index;
     endcase
   endfunction
@@ -1301,6 +1310,8 @@ package bz_model_pkg;
     // data words whose value the spec leaves open (raw values of an empty row)
     bit dont_care[$];
     ro_word_t header_ignore;
+    // a grid recovery may have cut the copy, so the no-data record is also allowed
+    bit no_data_allowed;
   endclass
 
   // derandomizer occupancy, drops and the expected record stream
@@ -1319,6 +1330,14 @@ package bz_model_pkg;
     // trailer flag bits left open, for upset tests
     ro_word_t trailer_ignore;
     string last_error;
+    // first cycles of readout recoveries, for the accepts decided around them
+    longint recovery_starts[$];
+
+    // A copy that starts after its decision takes four cycles, so a grid recovery three
+    // cycles after the decision or less always cuts it. One up to CopyOpenCycles before the
+    // recovery may or may not have been cut.
+    localparam longint CopyCutCycles = 3;
+    localparam longint CopyOpenCycles = 32;
 
     function new();
       reset();
@@ -1338,6 +1357,7 @@ package bz_model_pkg;
       header_ignore = '0;
       trailer_ignore = '0;
       last_error = "";
+      recovery_starts.delete();
     endfunction
 
     // entries in use in a cycle, needs every transfer before that cycle observed
@@ -1369,6 +1389,77 @@ package bz_model_pkg;
       return full_log.exists(slot + 8) ? full_log[slot+8] : 1'b0;
     endfunction
 
+    // Readout recovery from a lock-relative cycle: every record owed is lost, the one on the
+    // link is cut off, and the entries are free from that cycle on.
+    function void recover(longint cycle);
+      count(CntLostRecords, pending_records());
+      foreach (entries[i]) begin
+        if (!entries[i].freed) begin
+          entries[i].freed = 1'b1;
+          entries[i].free_cycle = cycle - 1;
+        end
+      end
+      stream_record = stream.size();
+      stream_word = 0;
+      observed.delete();
+      recovery_starts.push_back(cycle);
+    endfunction
+
+    // An accept decided in the reset cycles of a readout recovery takes its event number and
+    // is lost. One decided in the two cycles before the first is stepped after the recovery,
+    // so it is lost here rather than as an owed record.
+    function int recovery_loss(longint cycle);
+      foreach (recovery_starts[i]) begin
+        if (cycle >= recovery_starts[i] && cycle < recovery_starts[i] + RecoveryCycles) return 1;
+        if (cycle < recovery_starts[i] && cycle >= recovery_starts[i] - 2) return 2;
+      end
+      return 0;
+    endfunction
+
+    // a record taken back out of the stream after a recovery lost it
+    function void lose_last(bz_ro_record rec, longint cycle);
+      int loss = recovery_loss(cycle);
+      if (loss == 0) return;
+      void'(stream.pop_back());
+      count(CntLostRecords);
+      if (rec.holds_entry) begin
+        rec.freed = 1'b1;
+        foreach (recovery_starts[i])
+          if (cycle < recovery_starts[i]) rec.free_cycle = recovery_starts[i] - 1;
+      end
+    endfunction
+
+    // A grid recovery in a lock-relative cycle cuts the copies still in flight, whose entries
+    // then send no-data records. A record already on the link had its copy complete.
+    function void grid_cut(longint cycle);
+      for (int i = stream_record; i < stream.size(); i++) begin
+        bz_ro_record rec = stream[i];
+        if (!rec.holds_entry || rec.kind != RecData) continue;
+        if (i == stream_record && stream_word > 0) continue;
+        if (rec.decision_cycle < cycle - CopyOpenCycles) continue;
+        if (rec.decision_cycle >= cycle - CopyCutCycles) make_no_data(rec);
+        else rec.no_data_allowed = 1'b1;
+      end
+    endfunction
+
+    static function void make_no_data(bz_ro_record rec);
+      rec.kind = RecNoData;
+      rec.words = bz_record_builder::short_record(RecNoData, rec.event_number);
+      rec.dont_care = {1'b0, 1'b0};
+      rec.header_ignore = '0;
+      rec.no_data_allowed = 1'b0;
+    endfunction
+
+    // the grid locked again: slot numbers restart, and lock-relative cycles move by shift
+    function void relock(longint shift);
+      full_log.delete();
+      foreach (entries[i]) begin
+        entries[i].decision_cycle -= shift;
+        entries[i].free_cycle -= shift;
+      end
+      foreach (recovery_starts[i]) recovery_starts[i] -= shift;
+    endfunction
+
     // one accept decision in phase 1 of its slot, target null for a no-data record
     function void accept(longint slot, bz_slot_out target);
       longint cycle = slot_cycle(slot, 1);
@@ -1376,6 +1467,10 @@ package bz_model_pkg;
       bit [23:0] number = next_event;
       next_event++;
       count(CntAccepts);
+      if (recovery_loss(cycle) == 1) begin
+        count(CntLostRecords);
+        return;
+      end
       if (in_use(cycle) >= DerandEntries) begin
         bz_ro_record youngest = entries[$];
         count(CntDroppedAccepts);
@@ -1390,6 +1485,7 @@ package bz_model_pkg;
         rec.words = bz_record_builder::short_record(RecEmpty, number);
         foreach (rec.words[i]) rec.dont_care.push_back(1'b0);
         stream.push_back(rec);
+        lose_last(rec, cycle);
         return;
       end
       rec = new();
@@ -1410,12 +1506,14 @@ package bz_model_pkg;
             target.crossing,
             target.period[2:0],
             target.raw,
-            4'd0
+            4'd0,
+            target.unsync
         );
         foreach (rec.words[i]) rec.dont_care.push_back(!target.present && i >= 2 && i <= 25);
       end
       entries.push_back(rec);
       stream.push_back(rec);
+      lose_last(rec, cycle);
     endfunction
 
     // one readout transfer, compared with the expected word, frees entries
@@ -1429,6 +1527,10 @@ package bz_model_pkg;
         return 1'b0;
       end
       rec = stream[stream_record];
+      if (stream_word == 0 && rec.no_data_allowed) begin
+        if (data[31:28] == RecNoData) make_no_data(rec);
+        rec.no_data_allowed = 1'b0;
+      end
       observed.push_back(data);
       if (first != (stream_word == 0) || last != (stream_word == rec.words.size() - 1)) begin
         last_error = $sformatf(
@@ -1892,6 +1994,25 @@ package bz_model_pkg;
       advance();
     endfunction
 
+    // The grid locked again shift cycles after the last lock. Every boundary before the
+    // recovery has been processed, a waiting host command is seen at the first boundary of
+    // the new lock, and slot numbers start from 0.
+    function void relock(longint shift);
+      longint last;
+      if (pending) error("a histogram command was unresolved across a grid recovery");
+      if (hold_cycle >= 0) error("a histogram command was being written across a grid recovery");
+      if (boundaries.last(last) && last >= state.next_boundary)
+        error($sformatf("boundaries up to slot %0d left unprocessed by a grid recovery", last));
+      foreach (state.swap_cycles[i]) state.swap_cycles[i] -= shift;
+      foreach (deposits[i]) deposits[i].cycle -= shift;
+      foreach (state.hosts[i]) state.hosts[i].first_slot = 0;
+      frames.delete();
+      boundaries.delete();
+      parity_noted.delete();
+      update_noted.delete();
+      state.next_boundary = 0;
+    endfunction
+
     // first slot whose phase 1 comes after the cycle
     static function longint first_boundary_after(longint cycle);
       longint slot = (cycle < 1) ? 0 : (cycle - 1) / 4 + 1;
@@ -2217,6 +2338,24 @@ package bz_model_pkg;
     longint format_last[$];
     int training_number;
     bz_hist_model hist;
+    // TAG_UNSYNC since a grid recovery, and the resets that have acted since
+    bit tag_unsync;
+    bit crossing_synced;
+    bit period_synced;
+    // the last slot stepped had no frame; its verdict is counted with the next slot
+    bit framing_pending;
+    // the last slot whose frame the histogram has been given
+    longint judged_slot;
+    // lock-relative cycle from which a fault deposited by a test leaves requests unknown
+    longint fault_from;
+
+    // Cycles, counted from a slot's cycle 0, of its framing verdict and of its request to the
+    // framer. A grid recovery that starts after them has let the verdict count and the
+    // request reach the framer and the histogram.
+    localparam longint VerdictCycle = 2;
+    localparam longint RequestCycle = 30;
+    // the framer counts a suspect data frame from a register loaded with the request
+    localparam longint SuspectCountCycle = 31;
 
     function new(bz_model_params parameters);
       params = parameters;
@@ -2254,6 +2393,12 @@ package bz_model_pkg;
       format_first.delete();
       format_last.delete();
       training_number = 0;
+      tag_unsync = 1'b0;
+      crossing_synced = 1'b0;
+      period_synced = 1'b0;
+      framing_pending = 1'b0;
+      judged_slot = -1;
+      fault_from = -1;
     endfunction
 
     // The format changes to value in some cycle of [first, last], lock-relative; a last of
@@ -2335,7 +2480,7 @@ package bz_model_pkg;
         out.frame_no_throttle = bz_trig_builder::control_frame_in(
             out.format, tag, CtrlPrbs, generator.next_frame_payload(out.format), 1'b0);
         out.prbs_after = generator.state;
-      end else if (out.present) begin
+      end else if (out.present && !out.sent_idle) begin
         out.frame_no_throttle = bz_trig_builder::data_frame_in(
             out.format,
             tag,
@@ -2441,21 +2586,22 @@ package bz_model_pkg;
     endfunction
 
     // suspect flags once the slot has left flight, suspect data frames counted once
-    function void finalize(longint slot_number);
+    function void finalize(longint slot_number, bit counted = 1'b1);
       bz_slot_out out;
       if (!history.exists(slot_number) || history[slot_number].final_flags) return;
       out = history[slot_number];
       out.final_flags = 1'b1;
-      out.suspect = config_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 30);
+      out.suspect = config_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 30) ||
+          out.unsync;
       out.suspect_open = open_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 30);
       out.raw_suspect = config_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 8);
       out.raw_suspect_open =
           open_during(slot_cycle(slot_number, 0), slot_cycle(slot_number, 3) + 8);
       resolve_format(slot_number);
-      if (!out.in_training && out.present) begin
+      if (!out.in_training && out.present && !out.sent_idle) begin
         out.frame_no_throttle = bz_trig_builder::with_suspect_in(
             out.frame_no_throttle, out.format.link_half, out.suspect);
-        if (out.suspect) count(CntSuspectFrames);
+        if (out.suspect && counted) count(CntSuspectFrames);
       end
     endfunction
 
@@ -2463,10 +2609,59 @@ package bz_model_pkg;
     function bz_slot_out step(bz_slot_in in);
       bz_slot_out out = new();
       bz_model_frame frame = new();
+      bit accept_now;
+
+      if (framing_pending) count(CntFramingErrors);
+      framing_pending = 1'b0;
+      begin_slot(in, out, accept_now);
+
+      // framing
+      out.present = 1'b1;
+      for (int q = 0; q < WordsPerFrame; q++) begin
+        if (!in.valid[q] || in.first[q] != (q == 0)) out.present = 1'b0;
+      end
+      framing_pending = !out.present;
+      frame.from_words(in.data);
+      out.enc = bz_encoder_model::encode(params, cfg, frame);
+      out.raw = out.enc.raw_vector();
+
+      // flags from the configuration state so far, final once the slot has left flight
+      out.suspect = config_during(slot_cycle(slot, 0), slot_cycle(slot, 3) + 30) || out.unsync;
+      out.raw_suspect = config_during(slot_cycle(slot, 0), slot_cycle(slot, 3) + 8);
+
+      // trigger frame in the format known so far, settled once cycle 29 has passed
+      out.in_training = 1'b0;
+      if (training_left_align > 0) begin
+        training_left_align--;
+        out.in_training = 1'b1;
+        out.training = CtrlAlign;
+      end else if (training_left_prbs > 0) begin
+        training_left_prbs--;
+        out.in_training = 1'b1;
+        out.training = CtrlPrbs;
+      end
+      out.training_number = training_number;
+      out.latent_count = shape_latents(cfg.shape);
+      out.format = slot_format(slot);
+      out.format_other = out.format;
+      out.prbs_before = prbs.state;
+      build_frame(out);
+      prbs.state = out.prbs_after;
+      if (out.in_training) count(CntTrainingFrames);
+      history[slot] = out;
+      finalize(slot - 9);
+
+      end_slot(out, accept_now);
+      slot++;
+      return out;
+    endfunction
+
+    // Phase 1 of a slot: its numbers, the command of the slot before, the histogram's
+    // boundary and the bytes that act at the next slot.
+    function void begin_slot(bz_slot_in in, bz_slot_out out, output bit accept_now);
       bit [3:0] code;
       fc_status_e status;
-      bit accept_now = 1'b0;
-
+      accept_now = 1'b0;
       out.slot = slot;
 
       // numbers before commands
@@ -2509,6 +2704,15 @@ package bz_model_pkg;
           endcase
         end
       end
+
+      // after a grid recovery the numbers are synchronized from the slot at which the later
+      // of a crossing-counter reset and a period reset acts
+      if (tag_unsync && out.command_valid) begin
+        if (out.command == FcCrossingReset) crossing_synced = 1'b1;
+        if (out.command == FcPeriodReset) period_synced = 1'b1;
+        if (crossing_synced && period_synced) tag_unsync = 1'b0;
+      end
+      out.unsync = tag_unsync;
       out.crossing = crossing;
       out.period = period;
       out.decoder_on = decoder_enabled(cfg);
@@ -2520,44 +2724,10 @@ package bz_model_pkg;
         pending_byte = in.fc_bytes[$];
         count(CntFcReplaced, in.fc_bytes.size() - 1);
       end
+    endfunction
 
-      // framing
-      out.present = 1'b1;
-      for (int q = 0; q < WordsPerFrame; q++) begin
-        if (!in.valid[q] || in.first[q] != (q == 0)) out.present = 1'b0;
-      end
-      if (!out.present) count(CntFramingErrors);
-      frame.from_words(in.data);
-      out.enc = bz_encoder_model::encode(params, cfg, frame);
-      out.raw = out.enc.raw_vector();
-
-      // flags from the configuration state so far, final once the slot has left flight
-      out.suspect = config_during(slot_cycle(slot, 0), slot_cycle(slot, 3) + 30);
-      out.raw_suspect = config_during(slot_cycle(slot, 0), slot_cycle(slot, 3) + 8);
-
-      // trigger frame in the format known so far, settled once cycle 29 has passed
-      out.in_training = 1'b0;
-      if (training_left_align > 0) begin
-        training_left_align--;
-        out.in_training = 1'b1;
-        out.training = CtrlAlign;
-      end else if (training_left_prbs > 0) begin
-        training_left_prbs--;
-        out.in_training = 1'b1;
-        out.training = CtrlPrbs;
-      end
-      out.training_number = training_number;
-      out.latent_count = shape_latents(cfg.shape);
-      out.format = slot_format(slot);
-      out.format_other = out.format;
-      out.prbs_before = prbs.state;
-      build_frame(out);
-      prbs.state = out.prbs_after;
-      if (out.in_training) count(CntTrainingFrames);
-      history[slot] = out;
-      finalize(slot - 9);
-
-      // accept decision in phase 1
+    // the accept decision in phase 1, after the slot's own frame is in the history
+    function void end_slot(bz_slot_out out, bit accept_now);
       if (accept_now) begin
         longint latency = longint'(cfg.latency);
         if (latency <= slot) finalize(slot - latency);
@@ -2565,9 +2735,77 @@ package bz_model_pkg;
       end
       readout.note_slot(slot);
       if (history.exists(slot - HistorySlots)) history.delete(slot - HistorySlots);
+    endfunction
 
-      slot++;
-      return out;
+    // A grid recovery starts in a lock-relative cycle, with the inputs seen so far of the
+    // slot under way. That slot acts in phase 1 when the reset comes later. Frames whose
+    // request came before the reset count in the histogram and, when suspect, in
+    // SUSPECT_FRAMES; the others are lost.
+    function void grid_cut(bz_slot_in in, longint cycle);
+      bz_slot_out out;
+      bit accept_now;
+      if (framing_pending && slot_cycle(slot - 1, 3) + VerdictCycle < cycle)
+        count(CntFramingErrors);
+      framing_pending = 1'b0;
+      if (cycle >= slot_cycle(slot, 2)) begin
+        out = new();
+        out.lost = 1'b1;
+        out.final_flags = 1'b1;
+        begin_slot(in, out, accept_now);
+        end_slot(out, accept_now);
+      end
+      foreach (history[n]) begin
+        if (slot_cycle(n, 3) + RequestCycle < cycle) begin
+          finalize(n, slot_cycle(n, 3) + SuspectCountCycle < cycle);
+        end else if (!history[n].final_flags) begin
+          history[n].final_flags = 1'b1;
+          history[n].lost = 1'b1;
+        end
+      end
+      for (longint n = judged_slot + 1; slot_cycle(n, 3) + RequestCycle < cycle; n++)
+        hist_frame(n, 1'b0, 1'b0);
+      readout.grid_cut(cycle);
+      pending_valid = 1'b0;
+      training_left_align = 0;
+      training_left_prbs = 0;
+      tag_unsync = 1'b1;
+      crossing_synced = 1'b0;
+      period_synced = 1'b0;
+    endfunction
+
+    // The grid locked again, shift cycles after the last lock: slots, numbers and training
+    // start as after a link reset at slot 0, and every lock-relative cycle moves.
+    function void relock(longint shift);
+      foreach (config_start[i]) config_start[i] -= shift;
+      foreach (config_end[i]) config_end[i] -= shift;
+      foreach (open_first[i]) open_first[i] -= shift;
+      foreach (open_last[i]) if (open_last[i] != FormatOpen) open_last[i] -= shift;
+      foreach (format_first[i]) format_first[i] -= shift;
+      foreach (format_last[i]) if (format_last[i] != FormatOpen) format_last[i] -= shift;
+      foreach (cal_pulse_cycles[i]) cal_pulse_cycles[i] -= shift;
+      history.delete();
+      slot = 0;
+      crossing = '0;
+      period = '0;
+      pending_valid = 1'b0;
+      training_left_align = int'(cfg.align_len);
+      training_left_prbs = int'(cfg.prbs_len);
+      training_number++;
+      prbs.restart();
+      judged_slot = -1;
+      fault_from = -1;
+      readout.relock(shift);
+      hist.relock(shift);
+    endfunction
+
+    // the side-band carried the slot as one without a frame, so its frame left as an idle
+    // frame and the histogram, which takes the framer's request, did not count it
+    function void send_idle(longint slot_number);
+      bz_slot_out out;
+      if (!history.exists(slot_number)) $fatal(1, "model: slot %0d is not in the history", slot_number);
+      out = history[slot_number];
+      out.sent_idle = 1'b1;
+      build_frame(out);
     endfunction
 
     // expected frame of a slot, valid once throttle_known(slot)
@@ -2647,13 +2885,16 @@ package bz_model_pkg;
       if (!history.exists(slot_number)) return;
       finalize(slot_number);
       out = history[slot_number];
+      if (slot_number > judged_slot) judged_slot = slot_number;
       item.slot = slot_number;
-      item.present = out.present;
+      item.present = out.present && !out.sent_idle;
       item.score = out.enc.score;
       item.err = out.enc.err;
       item.decoder_on = out.decoder_on;
       item.suspect = seen ? suspect_seen : out.suspect;
       item.uncertain = !seen && out.suspect_open;
+      if (fault_from >= 0 && slot_cycle(slot_number, 3) + RequestCycle >= fault_from)
+        item.uncertain = 1'b1;
       hist.frame(item);
     endfunction
   endclass
@@ -2681,6 +2922,10 @@ package bz_model_pkg;
     bit [15:0] dec_bad_addr;
     // histogram whose registers software reads, the chain's one in the bench
     bz_hist_model hist;
+    // WATCHDOG bits 6:5 as the bench knows them: the stores restoring after a store
+    // recovery, and TAG_UNSYNC when no chain is attached
+    bit [NumStores-1:0] restoring;
+    bit tag_unsync;
 
     function new(bz_model_params store);
       golden = store;
@@ -2705,6 +2950,8 @@ package bz_model_pkg;
       dec_swept = 1'b0;
       bad_addr = '0;
       dec_bad_addr = '0;
+      restoring = '0;
+      tag_unsync = 1'b0;
       hist.reset();
     endfunction
 
@@ -2736,21 +2983,25 @@ package bz_model_pkg;
       return (chain != null) ? (sticky | chain.flags()) : (sticky | hist.flags());
     endfunction
 
-    // counter at a register address, -1 for none: counters 0 to 21 from RegCounterBase and
-    // the histogram's from RegHistCounterBase
+    // counter at a register address, -1 for none: counters 0 to 21 from RegCounterBase, the
+    // histogram's from RegHistCounterBase and the watchdog's from RegWdCounterBase
     static function int counter_index(bit [7:0] address);
       if (address >= RegCounterBase && address < RegCounterBase + 2 * FirstHistCounter)
         return int'(address - RegCounterBase) / 2;
       if (address >= RegHistCounterBase &&
-          address < RegHistCounterBase + 2 * (NumCounters - FirstHistCounter))
+          address < RegHistCounterBase + 2 * (FirstWdCounter - FirstHistCounter))
         return FirstHistCounter + int'(address - RegHistCounterBase) / 2;
+      if (address >= RegWdCounterBase &&
+          address < RegWdCounterBase + 2 * (NumCounters - FirstWdCounter))
+        return FirstWdCounter + int'(address - RegWdCounterBase) / 2;
       return -1;
     endfunction
 
     // address of a counter's low byte
     static function bit [7:0] counter_address(int index);
       if (index < FirstHistCounter) return RegCounterBase + 8'(2 * index);
-      return RegHistCounterBase + 8'(2 * (index - FirstHistCounter));
+      if (index < FirstWdCounter) return RegHistCounterBase + 8'(2 * (index - FirstHistCounter));
+      return RegWdCounterBase + 8'(2 * (index - FirstWdCounter));
     endfunction
 
     // the four-byte histogram words, HIST_BIN0 to HIST_EXCLUDED
@@ -2823,12 +3074,13 @@ package bz_model_pkg;
           run_request = data[0];
           if (!data[0]) cfg.run = 1'b0;
         end
-        RegSticky0, RegSticky1, RegSticky2: begin
+        RegSticky0, RegSticky1, RegSticky2, RegSticky3: begin
           bit [NumSticky-1:0] mask;
           case (address)
             RegSticky0: mask = NumSticky'(data);
             RegSticky1: mask = NumSticky'({data, 8'd0});
-            default: mask = {data[NumSticky-17:0], 16'd0};
+            RegSticky2: mask = NumSticky'({data, 16'd0});
+            default: mask = {data[NumSticky-25:0], 24'd0};
           endcase
           sticky &= ~mask;
           if (chain != null) chain.clear_sticky(mask);
@@ -2858,6 +3110,10 @@ package bz_model_pkg;
         RegHistSetup: begin
           if (cfg.run) refuse(1'b0);
           else cfg.hist_setup = data[HistSetupWidth-1:0];
+        end
+        RegWatchdog: begin
+          if (cfg.run) refuse(1'b0);
+          else cfg.watchdog = data[NumMonitors-1:0];
         end
         RegPrbsLen, RegPeriodLen, RegParamAddr, RegParamData, RegShape:
         staged_low[address] = data;
@@ -2935,7 +3191,9 @@ package bz_model_pkg;
         RegStatus: return {8'd0, dec_swept, decoder_enabled(cfg), 4'd0, cfg.run, 1'b0};
         RegSticky0: return 16'(flags[7:0]);
         RegSticky1: return 16'(flags[15:8]);
-        RegSticky2: return 16'(flags[NumSticky-1:16]);
+        RegSticky2: return 16'(flags[23:16]);
+        RegSticky3: return 16'(flags[NumSticky-1:24]);
+        RegWatchdog: return {25'd0, |restoring, watchdog_unsync(), cfg.watchdog};
         RegAnomalyMode: return 16'(cfg.anomaly_mode);
         RegLatency: return cfg.latency;
         RegActShift: return cfg.act_shift;
@@ -2965,6 +3223,28 @@ package bz_model_pkg;
           return 16'd0;
         end
       endcase
+    endfunction
+
+    function bit watchdog_unsync();
+      return (chain != null) ? chain.tag_unsync : tag_unsync;
+    endfunction
+
+    // a recovery counted in its first reset cycle, with the flag of the monitor that tripped
+    function void recovery(scope_e scope, monitor_e monitor);
+      if (scope == ScopeI2c) begin
+        count(CntI2cTimeouts);
+        return;
+      end
+      count(CntSefiRecoveries);
+      case (monitor)
+        MonFrame: sticky[StickyWdFrame] = 1'b1;
+        MonLock: sticky[StickyWdLock] = 1'b1;
+        MonScrub: sticky[StickyWdScrub] = 1'b1;
+        default: sticky[StickyWdReadout] = 1'b1;
+      endcase
+      if (scope == ScopeStore) restoring[0] = 1'b1;
+      if (scope == ScopeDecStore) restoring[1] = 1'b1;
+      if (scope == ScopeGrid) tag_unsync = 1'b1;
     endfunction
 
     // the run state once both stores are idle, and the decoder swept while it is enabled

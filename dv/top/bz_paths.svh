@@ -27,4 +27,12 @@
 // score histogram, bank word b, w is `BZ_HIST.bank_q[b][w]
 `define BZ_HIST dut.u_hist
 
+// watchdog faults: the timing unit's lock and phase, the encoder's slot side-band, the
+// serializer's state and link word and the derandomizer's copy control, each a bz_tmr_reg
+`define BZ_WD_GRID dut.u_timing.u_grid
+`define BZ_WD_SIDEBAND dut.u_encoder.u_records
+`define BZ_WD_SERIAL dut.u_readout.u_serializer.u_serial
+`define BZ_WD_LINK dut.u_readout.u_serializer.u_link
+`define BZ_WD_DERAND dut.u_readout.u_derand.u_copy
+
 `endif

@@ -18,7 +18,15 @@ module bz_tb_cover
     input logic          dec_swept,
     input logic          fe_valid,
     input logic          fe_first,
-    input logic    [5:0] unit_stride
+    input logic    [5:0] unit_stride,
+    input logic    [NumScopes-1:0] recovery,
+    input bz_wd_status_t wd_status,
+    input logic    [NumStores-1:0] store_round,
+    input logic          held,
+    input bz_verdict_t   verdict,
+    input bz_trig_req_t  trig_req,
+    input logic          trig_first,
+    input logic          sda_oe
 );
 
   logic cfg_copies_differ;
@@ -269,5 +277,232 @@ module bz_tb_cover
 
   cov_mask_upper_in_previous_word :
   cover property (@(posedge clk) disable iff (!rst_n) mask_frames && masked_upper_previous_word);
+
+  // watchdog: each monitor tripping, and each held past its bound with its enable clear
+  cov_wd_frame_trip :
+  cover property (@(posedge clk) disable iff (!rst_n) events.wd_frame);
+
+  cov_wd_lock_trip :
+  cover property (@(posedge clk) disable iff (!rst_n) events.wd_lock);
+
+  cov_wd_scrub_trip :
+  cover property (@(posedge clk) disable iff (!rst_n) events.wd_scrub);
+
+  cov_wd_readout_trip :
+  cover property (@(posedge clk) disable iff (!rst_n) events.wd_readout);
+
+  cov_wd_i2c_trip :
+  cover property (@(posedge clk) disable iff (!rst_n) events.i2c_timeout);
+
+  // The conditions are rebuilt from the ports and the watchdog's inputs. FRAME keeps its own
+  // lock, taken like the block's after a hard reset or a grid recovery, and compares
+  // trig_first_o with the phase of word 3; it also pairs each verdict with the request 28
+  // cycles later.
+  localparam int FrameRequestDelay = 28;
+  localparam int FrameFirstWord = 35;
+
+  logic frame_locked;
+  logic [1:0] frame_phase;
+  logic [5:0] frame_age;
+  logic [FrameRequestDelay-1:0] frame_carried;
+  logic frame_condition;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_locked <= 1'b0;
+      frame_phase <= '0;
+      frame_age <= '0;
+      frame_carried <= '0;
+    end else begin
+      if (recovery[ScopeGrid]) begin
+        frame_locked <= 1'b0;
+      end else if (!frame_locked && fe_valid && fe_first) begin
+        frame_locked <= 1'b1;
+        frame_phase <= 2'd1;
+        frame_age <= '0;
+      end else if (frame_locked) begin
+        frame_phase <= frame_phase + 2'd1;
+        if (frame_age != '1) frame_age <= frame_age + 6'd1;
+      end
+      frame_carried <= {frame_carried[FrameRequestDelay-2:0], verdict.valid && verdict.present};
+    end
+  end
+
+  assign frame_condition =
+      (frame_locked && frame_age >= 6'(FrameFirstWord) && trig_first != (frame_phase == 2'd3)) ||
+      (frame_carried[FrameRequestDelay-1] && trig_req.valid && !trig_req.present);
+
+  // LOCK counts verdicts of slots without a frame while front-end words arrive
+  logic [5:0] lock_words;
+  logic [7:0] lock_slots;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_words <= '0;
+      lock_slots <= '0;
+    end else begin
+      lock_words <= {lock_words[4:0], fe_valid};
+      if (recovery[ScopeGrid]) lock_slots <= '0;
+      else if (verdict.valid && !verdict.present && |lock_words && lock_slots != '1)
+        lock_slots <= lock_slots + 8'd1;
+      else if (verdict.valid && (verdict.present || !(|lock_words))) lock_slots <= '0;
+    end
+  end
+
+  // SCRUB counts cycles since each enabled store's last round
+  logic [13:0] scrub_cycles[NumStores];
+  logic [NumStores-1:0] store_enabled;
+  logic scrub_condition;
+
+  assign store_enabled = {decoder_enabled(cfg_voted), 1'b1};
+
+  for (genvar s = 0; s < NumStores; s++) begin : g_scrub
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) scrub_cycles[s] <= '0;
+      else if (store_round[s] || !store_enabled[s] || recovery[ScopeStore+s]) scrub_cycles[s] <= '0;
+      else if (scrub_cycles[s] != '1) scrub_cycles[s] <= scrub_cycles[s] + 14'd1;
+    end
+  end
+
+  assign scrub_condition = scrub_cycles[0] >= 14'(ScrubBoundCycles) ||
+      (store_enabled[1] && scrub_cycles[1] >= 14'(ScrubBoundCycles));
+
+  // READOUT counts cycles with an entry in use and ro_valid_o low, I2C cycles with SDA pulled
+  logic [10:0] readout_cycles;
+  logic [21:0] i2c_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      readout_cycles <= '0;
+      i2c_cycles <= '0;
+    end else begin
+      if (!held || ro_valid || recovery[ScopeReadout]) readout_cycles <= '0;
+      else if (readout_cycles != '1) readout_cycles <= readout_cycles + 11'd1;
+      if (!sda_oe || recovery[ScopeI2c]) i2c_cycles <= '0;
+      else if (i2c_cycles != '1) i2c_cycles <= i2c_cycles + 22'd1;
+    end
+  end
+
+  cov_wd_frame_disabled_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !cfg_voted.watchdog[MonFrame] && frame_condition);
+
+  cov_wd_lock_disabled_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !cfg_voted.watchdog[MonLock] && lock_slots >= 8'(LockBoundSlots));
+
+  cov_wd_scrub_disabled_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !cfg_voted.watchdog[MonScrub] && scrub_condition);
+
+  cov_wd_readout_disabled_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !cfg_voted.watchdog[MonReadout] && readout_cycles >= 11'(ReadoutBoundCycles));
+
+  cov_wd_i2c_disabled_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !cfg_voted.watchdog[MonI2c] && i2c_cycles >= 22'(I2cBoundCycles - 1));
+
+  // a trip of a monitor whose cause persisted through its last recovery: the next trip comes
+  // one bound after that recovery (FRAME and LOCK after the relock as well)
+  localparam int RepeatMargin = 64;
+
+  logic [13:0] since_trip[NumMonitors - 1];
+  logic [NumMonitors-2:0] tripped_once;
+  logic [NumMonitors-2:0] trips;
+  logic repeated_trip;
+
+  assign trips = {events.wd_readout, events.wd_scrub, events.wd_lock, events.wd_frame};
+
+  for (genvar m = 0; m < NumMonitors - 1; m++) begin : g_repeat
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        since_trip[m] <= '0;
+        tripped_once[m] <= 1'b0;
+      end else if (trips[m]) begin
+        since_trip[m] <= '0;
+        tripped_once[m] <= 1'b1;
+      end else if (since_trip[m] != '1) begin
+        since_trip[m] <= since_trip[m] + 14'd1;
+      end
+    end
+  end
+
+  assign repeated_trip =
+      (trips[MonFrame] && tripped_once[MonFrame] && since_trip[MonFrame] <= 14'(RepeatMargin)) ||
+      (trips[MonLock] && tripped_once[MonLock] &&
+       since_trip[MonLock] <= 14'(WordsPerFrame * LockBoundSlots + RepeatMargin)) ||
+      (trips[MonScrub] && tripped_once[MonScrub] &&
+       since_trip[MonScrub] <= 14'(ScrubBoundCycles + RepeatMargin)) ||
+      (trips[MonReadout] && tripped_once[MonReadout] &&
+       since_trip[MonReadout] <= 14'(ReadoutBoundCycles + RepeatMargin));
+
+  cov_wd_repeated_trip :
+  cover property (@(posedge clk) disable iff (!rst_n) repeated_trip);
+
+  // each recovery in each state, at its first reset cycle
+  logic [NumScopes-1:0] recovery_q;
+  logic [NumScopes-1:0] recovery_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) recovery_q <= '0;
+    else recovery_q <= recovery;
+  end
+
+  assign recovery_start = recovery & ~recovery_q;
+
+  cov_wd_grid_recovery_run :
+  cover property (@(posedge clk) disable iff (!rst_n) recovery_start[ScopeGrid] && run_state);
+
+  cov_wd_grid_recovery_config :
+  cover property (@(posedge clk) disable iff (!rst_n) recovery_start[ScopeGrid] && !run_state);
+
+  cov_wd_store_recovery_run :
+  cover property (@(posedge clk) disable iff (!rst_n) recovery_start[ScopeStore] && run_state);
+
+  cov_wd_store_recovery_config :
+  cover property (@(posedge clk) disable iff (!rst_n) recovery_start[ScopeStore] && !run_state);
+
+  cov_wd_dec_store_recovery_run :
+  cover property (@(posedge clk) disable iff (!rst_n) recovery_start[ScopeDecStore] && run_state);
+
+  cov_wd_dec_store_recovery_config :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      recovery_start[ScopeDecStore] && !run_state);
+
+  cov_wd_readout_recovery_run :
+  cover property (@(posedge clk) disable iff (!rst_n) recovery_start[ScopeReadout] && run_state);
+
+  cov_wd_readout_recovery_config :
+  cover property (@(posedge clk) disable iff (!rst_n) recovery_start[ScopeReadout] && !run_state);
+
+  cov_wd_i2c_recovery_run :
+  cover property (@(posedge clk) disable iff (!rst_n) recovery_start[ScopeI2c] && run_state);
+
+  cov_wd_i2c_recovery_config :
+  cover property (@(posedge clk) disable iff (!rst_n) recovery_start[ScopeI2c] && !run_state);
+
+  // TAG_UNSYNC cleared by the later of the two resets, not by a hard reset
+  logic unsync_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unsync_q <= 1'b0;
+    else unsync_q <= wd_status.unsync;
+  end
+
+  cov_wd_tag_unsync_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) unsync_q && !wd_status.unsync);
+
+  // a run request that waits for a restoring store, then enters the run state
+  logic request_while_restoring;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) request_while_restoring <= 1'b0;
+    else if (run_state) request_while_restoring <= 1'b0;
+    else if (run_request) request_while_restoring <= reg_req.wdata[0] && |wd_status.restoring;
+  end
+
+  cov_wd_enter_run_waited_for_restoring :
+  cover property (@(posedge clk) disable iff (!rst_n) request_while_restoring && run_state);
 
 endmodule

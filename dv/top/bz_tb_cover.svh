@@ -38,7 +38,9 @@ typedef enum int {
   RegisterHistLastPeriod = 33,
   RegisterHistSeq      = 34,
   RegisterHistBin      = 35,
-  RegisterHistExcluded = 36
+  RegisterHistExcluded = 36,
+  RegisterSticky3      = 37,
+  RegisterWatchdog     = 38
 } register_e;
 
 typedef enum int {
@@ -59,7 +61,8 @@ typedef enum int {
   RefusedShapeLatentBits5 = 14,
   RefusedShapeLatentBits6 = 15,
   RefusedShapeLatentBits7 = 16,
-  RefusedHistSetupInRun   = 17
+  RefusedHistSetupInRun   = 17,
+  RefusedWatchdogInRun    = 18
 } refusal_e;
 
 // how the two scores of a frame came out, with both fields of ANOMALY_MODE in one mode
@@ -134,6 +137,8 @@ class bz_cover;
   int unsigned hist_cause;
   int unsigned hist_update_outcome;
   int unsigned hist_swap_cause;
+  // WATCHDOG as read: the enables and the two state bits
+  logic [7:0] watchdog_value;
 
   // last byte of the slot being received, with the code it was sent for
   bit slot_has_byte;
@@ -325,6 +330,8 @@ class bz_cover;
       bins hist_seq = {RegisterHistSeq};
       bins hist_bin = {RegisterHistBin};
       bins hist_excluded = {RegisterHistExcluded};
+      bins sticky3 = {RegisterSticky3};
+      bins watchdog = {RegisterWatchdog};
     }
   endgroup
 
@@ -356,6 +363,8 @@ class bz_cover;
       bins dead_mask = {RegisterDeadMask};
       bins hist_setup = {RegisterHistSetup};
       bins hist_ctrl = {RegisterHistCtrl};
+      bins sticky3 = {RegisterSticky3};
+      bins watchdog = {RegisterWatchdog};
     }
     read_only: coverpoint read_only {bins ignored = {1};}
   endgroup
@@ -380,7 +389,18 @@ class bz_cover;
       bins shape_latent_bits_6 = {RefusedShapeLatentBits6};
       bins shape_latent_bits_7 = {RefusedShapeLatentBits7};
       bins hist_setup_in_run = {RefusedHistSetupInRun};
+      bins watchdog_in_run = {RefusedWatchdogInRun};
     }
+  endgroup
+
+  covergroup watchdog_read;
+    enables: coverpoint watchdog_value[4:0] {
+      bins all = {5'h1F};
+      bins none = {5'h00};
+      bins some = {[5'h01 : 5'h1E]};
+    }
+    tag_unsync: coverpoint watchdog_value[5] {bins set = {1};}
+    restoring: coverpoint watchdog_value[6] {bins set = {1};}
   endgroup
 
   covergroup status_read;
@@ -532,6 +552,7 @@ class bz_cover;
     register_write = new();
     refused_write = new();
     status_read = new();
+    watchdog_read = new();
     i2c_transfer = new();
     scrub_broken_word = new();
     scrub_stale_word = new();
@@ -710,6 +731,8 @@ class bz_cover;
       RegHistLastCrossing, RegHistLastCrossing + 1: return RegisterHistLastCrossing;
       RegHistLastPeriod, RegHistLastPeriod + 1: return RegisterHistLastPeriod;
       RegHistSeq: return RegisterHistSeq;
+      RegSticky3: return RegisterSticky3;
+      RegWatchdog: return RegisterWatchdog;
       default: return RegisterUnmapped;
     endcase
   endfunction
@@ -798,6 +821,7 @@ class bz_cover;
           end
           RegisterDeadMask: if (run) refused(RefusedDeadMaskInRun);
           RegisterHistSetup: if (run) refused(RefusedHistSetupInRun);
+          RegisterWatchdog: if (run) refused(RefusedWatchdogInRun);
           RegisterParamAddr: param_address = int'({data[i][4:0], low});
           RegisterParamData: begin
             if (run && param_address >= DecParamSpaceBase) refused(RefusedDecLoadInRun);
@@ -828,6 +852,10 @@ class bz_cover;
         end
       end else if (!wide_register(register_name) || low_byte(register_name, address)) begin
         register_read.sample();
+      end
+      if (register_name == RegisterWatchdog) begin
+        watchdog_value = data[i];
+        watchdog_read.sample();
       end
       if (register_name == RegisterStatus) begin
         locked = data[i][0];

@@ -1,4 +1,6 @@
-interface bz_tb_if (
+interface bz_tb_if
+  import bz_pkg::*;
+(
     input logic clk
 );
 
@@ -23,6 +25,10 @@ interface bz_tb_if (
   logic                    ro_last;
   logic            [ 31:0] ro_data;
   longint unsigned         cycle;
+  // a recovery in effect, by scope: the scope's reset lines voted low, the hard reset's not
+  logic  [NumScopes-1:0]   recovery;
+  // a store's sweep completed a round, by store
+  logic  [NumStores-1:0]   round;
 
   // open-drain sda, the target only pulls low
   assign sda_line = sda_master & ~sda_oe;

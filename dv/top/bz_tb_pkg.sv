@@ -774,6 +774,20 @@ package bz_tb_pkg;
     bit                 crc_judged;
     int unsigned        flagged_crc_failures;
     bz_cover            coverage;
+    // ready only in a cycle after one with ro_valid_o high, as a receiver that waits for
+    // valid drives it
+    bit                 follow_valid;
+    bit                 valid_before;
+    // records cut off by a readout recovery, dropped when the next header arrives, and a
+    // fault deposited by a test that may drop ro_valid_o before the recovery
+    int unsigned        cut_records;
+    bit                 fault_open;
+    // records by kind, and data records flagged as of a slot with unsynchronized numbers
+    int unsigned        no_data_records;
+    int unsigned        empty_records;
+    int unsigned        unsync_records;
+    logic        [23:0] last_event;
+    bit                 show_records;
 
     function new(input longint unsigned seed);
       rng = new(seed);
@@ -787,6 +801,14 @@ package bz_tb_pkg;
     function void restart();
       words = {};
       held  = 0;
+    endfunction
+
+    // A readout recovery cuts the record on the link; a word held without its transfer may
+    // drop, and the receiver waits for the next header.
+    function void cut();
+      if (words.size() != 0 || held) cut_records++;
+      fault_open = 0;
+      restart();
     endfunction
 
     // structure and crc-16 of one record, independent of the model
@@ -809,13 +831,18 @@ package bz_tb_pkg;
       if (words.size() != expected_length)
         error($sformatf("record of type %h has %0d words", kind, words.size()), cycle);
       if (kind == RecData) begin
-        if (words[0][25:24] != 0) error("header bits 25:24 not zero", cycle);
+        if (words[0][24] != 0) error("header bit 24 not zero", cycle);
         if (words.size() > 1 && words[1][16:0] != 0) error("tag bits 16:0 not zero", cycle);
       end else begin
         if (words[0][27:24] != 0) error("short record header bits 27:24 not zero", cycle);
         if (words[words.size()-1][31:16] != 0) error("short record trailer flags set", cycle);
       end
       if (coverage != null) coverage.readout(words[0], words[words.size()-1]);
+      if (show_records) $display("record at cycle %0d: header %h, %0d words", cycle, words[0], words.size());
+      if (kind == RecNoData) no_data_records++;
+      if (kind == RecEmpty) empty_records++;
+      if (kind == RecData && words[0][25]) unsync_records++;
+      last_event = words[0][23:0];
       records++;
     endfunction
 
@@ -823,7 +850,8 @@ package bz_tb_pkg;
     function void sample (virtual bz_tb_if vif, input longint cycle);
       logic [33:0] word;
       word = {vif.ro_first, vif.ro_last, vif.ro_data};
-      if (held) begin
+      valid_before = (vif.ro_valid === 1'b1);
+      if (held && !fault_open) begin
         if (vif.ro_valid !== 1'b1) error("ro_valid_o dropped before transfer", cycle);
         else if (word !== held_word) error("readout word changed before transfer", cycle);
       end
@@ -854,6 +882,7 @@ package bz_tb_pkg;
     // ro_ready_i for this cycle, driven before the outputs are sampled
     function void drive(virtual bz_tb_if vif, input longint cycle);
       if (cycle >= stall_from && cycle < stall_until) ready_now = 0;
+      else if (follow_valid) ready_now = valid_before && rng.chance(ready_percent);
       else ready_now = rng.chance(ready_percent);
       vif.ro_ready = ready_now;
     endfunction
@@ -911,6 +940,47 @@ package bz_tb_pkg;
     int unsigned            hist_values_wrong;
     int unsigned            hist_reads_kept;
     int unsigned            hist_reads_discarded;
+
+    // The front end's own grid: the cycle of its phase 0, the frames it has started since
+    // and a cycle at which it starts a new frame whatever its phase.
+    longint                 fe_origin                        = -1;
+    longint                 fe_slot;
+    longint                 fe_move_cycle                    = -1;
+
+    // The block's grid. lock_cycle keeps the last lock through a grid recovery, so that
+    // lock-relative cycles stay defined until the relock moves them.
+    bit                     locked;
+    longint                 relock_from                      = -1;
+    longint                 relocks;
+    longint                 relock_fe_slot;
+
+    // recoveries seen on the scope reset lines, with the first reset cycle of each
+    int unsigned            recoveries                  [NumScopes];
+    longint                 recovery_starts             [NumScopes][$];
+    bit                     recovery_seen               [NumScopes];
+    // monitor whose flag the next grid recovery sets
+    monitor_e               grid_monitor                     = MonFrame;
+    // Rounds each store owes before it stops restoring, from the recoveries and the round
+    // pulses, with the pulses of the last two cycles waiting: a pulse after the trip, two
+    // cycles before the first reset cycle, up to the last reset cycle pays nothing.
+    int                     rounds_owed                 [NumStores];
+    bit                     round_delay                 [NumStores][$];
+    longint                 restoring_changed                = -1;
+
+    // The watchdog's conditions as the ports show them, each with the cycle at which it
+    // should trip: FRAME at the first misplaced word 0 or data frame sent idle after the
+    // last lock, LOCK at the verdict of the 64th framing error in a row with front-end
+    // words, READOUT when an entry is in use and ro_valid_o has been low 1,024 cycles.
+    longint                 frame_trip                       = -1;
+    int                     lock_run;
+    longint                 lock_trip                        = -1;
+    longint                 readout_run;
+    longint                 readout_trip                     = -1;
+    longint                 readout_held_until               = -1;
+    bit                     valid_seen                  [$];
+    // A fault deposited from this cycle on leaves the trigger link open until the grid
+    // recovery it causes: frames not yet complete are not compared.
+    longint                 fault_first                      = -1;
 
     // upset campaign: a frame or record that differs from the model must be flagged
     bit                     upset_mode;
@@ -1054,14 +1124,224 @@ package bz_tb_pkg;
       end
     endfunction
 
+    // the next front-end frame, forced ones by their number since the front end started
     function void plan_slot();
       current = new();
-      if (forced.exists(slot_number)) begin
-        current = forced[slot_number];
+      if (forced.exists(int'(fe_slot))) begin
+        current = forced[int'(fe_slot)];
       end else begin
         digitizer.plan(current);
       end
-      slot_in = new();
+    endfunction
+
+    // front-end frame number of a block slot, while the front end keeps the block's phase
+    function int fe_slot_of(input int slot);
+      return int'(relock_fe_slot) + slot;
+    endfunction
+
+    // a fault that leaves the trigger path open from this cycle until its grid recovery
+    function void open_fault();
+      fault_first = now();
+      if (lock_cycle >= 0) chain.fault_from = relative(now());
+    endfunction
+
+    // the front end starts a new frame in the given cycle, whatever its phase
+    function void move_front_end(input longint cycle);
+      fe_move_cycle = cycle;
+    endfunction
+
+    function void drive_front_end(input longint cycle);
+      if (fe_origin < 0 && frames_from >= 0 && cycle >= frames_from && cycle >= inputs_from) begin
+        fe_origin = cycle;
+        fe_slot = -1;
+      end
+      if (fe_origin >= 0 && cycle == fe_move_cycle) fe_origin = cycle;
+      if (fe_origin < 0) begin
+        vif.fe_valid = (cycle < junk_until);
+        vif.fe_first = (cycle < junk_until);
+        vif.fe_data  = {6{digitizer.rng.next()}};
+        return;
+      end
+      if ((cycle - fe_origin) % 4 == 0) begin
+        fe_slot++;
+        plan_slot();
+      end
+      digitizer.drive(vif, current, int'((cycle - fe_origin) % 4));
+    endfunction
+
+    // recoveries
+
+    // Scope reset lines seen low for the first time in this cycle. A grid recovery ends the
+    // slots, and the block locks again at the first word 0 after the reset.
+    function void observe_recoveries(input longint cycle);
+      for (int scope = 0; scope < NumScopes; scope++) begin
+        bit active;
+        active = (vif.recovery[scope] === 1'b1);
+        if (active && !recovery_seen[scope]) begin
+          recoveries[scope]++;
+          recovery_starts[scope].push_back(cycle);
+          owe_rounds(scope_e'(scope), cycle);
+          if (!quiet)
+            $display("recovery of scope %0d in cycle %0d (lock-relative %0d)", scope, cycle,
+                     relative(cycle));
+          case (scope)
+            ScopeGrid: grid_recovery(cycle);
+            ScopeReadout: readout_recovery(cycle);
+            ScopeStore, ScopeDecStore: regs.recovery(scope_e'(scope), MonScrub);
+            default: regs.recovery(ScopeI2c, MonI2c);
+          endcase
+        end
+        recovery_seen[scope] = active;
+      end
+    endfunction
+
+    // whether a round pulse of a store in a cycle falls between the trip and the last reset
+    // cycle of a recovery of the store or of the grid
+    function bit round_exempt(input int store, input longint cycle);
+      scope_e scope;
+      scope = (store == 0) ? ScopeStore : ScopeDecStore;
+      foreach (recovery_starts[ScopeGrid][i])
+        if (cycle > recovery_starts[ScopeGrid][i] - 2 &&
+            cycle < recovery_starts[ScopeGrid][i] + RecoveryCycles)
+          return 1'b1;
+      foreach (recovery_starts[scope][i])
+        if (cycle > recovery_starts[scope][i] - 2 && cycle < recovery_starts[scope][i] + RecoveryCycles)
+          return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // the round pulse of two cycles ago, before this cycle's recoveries are seen
+    function void observe_rounds(input longint cycle);
+      bit was_restoring;
+      was_restoring = |regs.restoring;
+      for (int store = 0; store < NumStores; store++) begin
+        round_delay[store].push_back(vif.round[store] === 1'b1);
+        if (round_delay[store].size() > 3) begin
+          bit pulse;
+          pulse = round_delay[store].pop_front();
+          if (pulse && rounds_owed[store] > 0 && !round_exempt(store, cycle - 2))
+            rounds_owed[store]--;
+        end
+      end
+      owed_to_regs(cycle, was_restoring);
+    endfunction
+
+    // a recovery seen in its first reset cycle owes rounds: two of every enabled store for
+    // the grid, at least one of its own store
+    function void owe_rounds(input scope_e scope, input longint cycle);
+      bit was_restoring;
+      was_restoring = |regs.restoring;
+      if (scope == ScopeGrid) begin
+        rounds_owed[0] = 2;
+        if (decoder_enabled(regs.cfg)) rounds_owed[1] = 2;
+      end else if (scope == ScopeStore || scope == ScopeDecStore) begin
+        int store;
+        store = (scope == ScopeStore) ? 0 : 1;
+        if (rounds_owed[store] < 1) rounds_owed[store] = 1;
+      end
+      owed_to_regs(cycle, was_restoring);
+    endfunction
+
+    function void owed_to_regs(input longint cycle, input bit was_restoring);
+      for (int store = 0; store < NumStores; store++) regs.restoring[store] = rounds_owed[store] != 0;
+      if ((|regs.restoring) != was_restoring) restoring_changed = cycle;
+    endfunction
+
+    function void grid_recovery(input longint cycle);
+      regs.recovery(ScopeGrid, grid_monitor);
+      compare_frames();
+      if (trig_rx.ready_frames.size() > 0)
+        error($sformatf("%0d trigger frames left uncompared at a grid recovery",
+                        trig_rx.ready_frames.size()));
+      if (locked) chain.grid_cut(slot_in, relative(cycle));
+      chain.tag_unsync = 1'b1;
+      chain.crossing_synced = 1'b0;
+      chain.period_synced = 1'b0;
+      locked = 1'b0;
+      relock_from = cycle + RecoveryCycles;
+      fault_first = -1;
+      trig_rx.restart();
+      trig_rx.ready_frames.delete();
+      lock_run = 0;
+    endfunction
+
+    function void readout_recovery(input longint cycle);
+      regs.recovery(ScopeReadout, MonReadout);
+      feed_readout(0);
+      if (lock_cycle >= 0) chain.readout.recover(relative(cycle));
+      pending_cycle.delete();
+      pending_word.delete();
+      ro_rx.cut();
+      readout_held_until = cycle + RecoveryCycles - 1;
+    endfunction
+
+    // the first lock of a hard reset, or the relock after a grid recovery; lock-relative
+    // cycles kept so far move to the new lock
+    function void lock_at(input longint cycle);
+      if (lock_cycle >= 0) begin
+        longint shift;
+        shift = cycle - lock_cycle;
+        foreach (uncertain_first[i]) uncertain_first[i] -= shift;
+        foreach (uncertain_last[i]) if (uncertain_last[i] != 64'sh7FFF_FFFF_FFFF_FFFF) uncertain_last[i] -= shift;
+        foreach (loose_first[i]) loose_first[i] -= shift;
+        foreach (loose_last[i]) if (loose_last[i] != 64'sh7FFF_FFFF_FFFF_FFFF) loose_last[i] -= shift;
+        foreach (cal_seen[i]) cal_seen[i] -= shift;
+        foreach (pending_cycle[i]) pending_cycle[i] -= shift;
+        chain.relock(shift);
+        relocks++;
+        if (!quiet)
+          $display("relock in cycle %0d, %0d cycles after the last lock", cycle, shift);
+      end
+      lock_cycle = cycle;
+      trig_rx.lock_cycle = cycle;
+      slot_number = 0;
+      locked = 1'b1;
+      relock_from = -1;
+      relock_fe_slot = fe_slot;
+      frame_trip = -1;
+      lock_run = 0;
+    endfunction
+
+    // FRAME, LOCK and READOUT as the ports show them, see frame_trip
+    function void watch_ports(input longint cycle);
+      longint first_word;
+      if (locked && frame_trip < 0) begin
+        first_word = lock_cycle + 3 + longint'(TriggerLatency);
+        if (cycle >= first_word && vif.trig_first !== ((cycle - first_word) % 4 == 0))
+          frame_trip = cycle;
+        if (cycle >= first_word && (cycle - first_word) % 4 == 0 && vif.trig_first === 1'b1) begin
+          longint slot;
+          slot = (cycle - first_word) / 4;
+          if (chain.history.exists(slot) && chain.history[slot].present &&
+              !chain.history[slot].in_training &&
+              (chain.history[slot].format.link_half ? vif.trig_data[15:14] :
+                                                      vif.trig_data[31:30]) != TrigHeaderData)
+            frame_trip = cycle + 2;
+        end
+      end
+      // the model learns of an accept two cycles after its decision, so READOUT's condition
+      // is judged two cycles late
+      valid_seen.push_back(vif.ro_valid === 1'b1);
+      if (valid_seen.size() > 3) void'(valid_seen.pop_front());
+      if (lock_cycle >= 0 && valid_seen.size() == 3 && !valid_seen[0] &&
+          chain.readout.in_use(relative(cycle - 2)) > 0)
+        readout_run++;
+      else
+        readout_run = 0;
+      if (readout_run == ReadoutBoundCycles && readout_trip < 0) readout_trip = cycle - 2;
+      // the count is cleared from the trip until the recovery has ended, and the recovery
+      // shows itself in the cycle in which its trip is judged here
+      if (readout_run >= ReadoutBoundCycles || cycle - 2 <= readout_held_until) readout_run = 0;
+    endfunction
+
+    // a slot with a framing error and front-end words counts towards LOCK, any other clears
+    function void watch_lock(input bz_slot_out out, input bz_slot_in in);
+      bit words;
+      words = 1'b0;
+      foreach (in.valid[q]) words |= in.valid[q];
+      if (!out.present && words) lock_run++;
+      else lock_run = 0;
+      if (lock_run == LockBoundSlots && lock_trip < 0) lock_trip = cycle_of(int'(out.slot), 3) + 2;
     endfunction
 
     // a received frame in the format the model gave its slot
@@ -1124,6 +1404,11 @@ package bz_tb_pkg;
       cycle = now();
       phase = 0;
 
+      if (cycle > reset_until) begin
+        observe_rounds(cycle);
+        observe_recoveries(cycle);
+      end
+
       if (cycle <= reset_until) begin
         if (vif.trig_valid !== 1'b0 || vif.ro_valid !== 1'b0 || vif.cal_pulse !== 1'b0 ||
             vif.sda_oe !== 1'b0)
@@ -1132,15 +1417,18 @@ package bz_tb_pkg;
         if ($isunknown(vif.sda_oe)) error("sda_oe_o unknown");
         if ($isunknown(vif.cal_pulse)) error("cal_pulse_o unknown");
         if (vif.cal_pulse === 1'b1) begin
-          if (lock_cycle < 0) error("cal_pulse_o before lock");
+          if (!locked) error("cal_pulse_o while no slot exists");
           else cal_seen.push_back(relative(cycle));
         end
+        if (vif.recovery[ScopeReadout] === 1'b1 && vif.ro_valid !== 1'b0)
+          error("ro_valid_o high during a readout recovery");
       end
 
       // receivers
       ro_rx.drive(vif, cycle);
       if (cycle > reset_until) begin
-        trig_rx.sample(vif, cycle);
+        if (!(locked && fault_first >= 0 && cycle >= fault_first)) trig_rx.sample(vif, cycle);
+        watch_ports(cycle);
         ro_rx.sample(vif, cycle);
         if (vif.ro_valid === 1'b1 && ro_rx.ready_now) begin
           transfers++;
@@ -1151,31 +1439,27 @@ package bz_tb_pkg;
         feed_readout(0);
       end
 
-      // lock on the first frame after reset
-      if (lock_cycle < 0 && frames_from >= 0 && cycle >= frames_from && cycle >= inputs_from) begin
-        lock_cycle = cycle;
-        trig_rx.lock_cycle = cycle;
-        slot_number = 0;
-      end
+      // front end, then the block's lock: on the first frame after reset, or on the first
+      // word 0 once a grid recovery has ended
+      drive_front_end(cycle);
+      if (!locked && lock_cycle < 0 && fe_origin >= 0) lock_at(cycle);
+      else if (!locked && relock_from >= 0 && cycle >= relock_from && vif.fe_valid === 1'b1 &&
+               vif.fe_first === 1'b1)
+        lock_at(cycle);
 
-      // digitizer
-      if (lock_cycle >= 0) begin
+      // inputs of the block's slot
+      if (locked) begin
         phase = int'((cycle - lock_cycle) % 4);
-        if (phase == 0) plan_slot();
-        digitizer.drive(vif, current, phase);
+        if (phase == 0) slot_in = new();
         slot_in.valid[phase] = vif.fe_valid;
         slot_in.first[phase] = vif.fe_first;
         slot_in.data[phase]  = vif.fe_data;
-      end else begin
-        vif.fe_valid = (cycle < junk_until);
-        vif.fe_first = (cycle < junk_until);
-        vif.fe_data  = {6{digitizer.rng.next()}};
       end
 
       // timing source
       timing.drive(vif, cycle);
       if (vif.fc_valid) begin
-        if (lock_cycle >= 0) begin
+        if (locked) begin
           slot_in.fc_bytes.push_back(vif.fc_data);
           slot_in.fc_phases.push_back(phase);
           coverage.fc_byte(vif.fc_data, phase, timing.intended.exists(cycle),
@@ -1187,9 +1471,10 @@ package bz_tb_pkg;
       end
 
       // model step after the slot's last cycle
-      if (lock_cycle >= 0 && phase == 3) begin
+      if (locked && phase == 3) begin
         bz_slot_out out;
         out = chain.step(slot_in);
+        watch_lock(out, slot_in);
         if (out.command_valid && out.command == FcAccept)
           coverage.accept_acts(out.slot, chain.cfg.latency);
         coverage.fc_slot_end();
@@ -1197,6 +1482,7 @@ package bz_tb_pkg;
         feed_readout(1);
       end
       compare_frames();
+      regs.tag_unsync = chain.tag_unsync;
     endfunction
 
     task automatic run();
@@ -1228,6 +1514,20 @@ package bz_tb_pkg;
       reset_until = 64'sh7FFF_FFFF_FFFF_FFFF;
       lock_cycle  = -1;
       frames_from = -1;
+      fe_origin   = -1;
+      fe_move_cycle = -1;
+      locked      = 1'b0;
+      relock_from = -1;
+      frame_trip  = -1;
+      lock_trip   = -1;
+      readout_trip = -1;
+      readout_held_until = -1;
+      fault_first = -1;
+      lock_run    = 0;
+      readout_run = 0;
+      rounds_owed = '{default: 0};
+      foreach (round_delay[store]) round_delay[store].delete();
+      restoring_changed = -1;
       trig_rx.restart();
       ro_rx.restart();
       chain.reset();
@@ -1379,11 +1679,18 @@ package bz_tb_pkg;
       logic [7:0] data[$];
       bit [7:0] expected[$];
       bit [7:0] none[$];
+      longint started;
+      started = now();
       reg_read(pointer, count, data);
+      regs.tag_unsync = chain.tag_unsync;
       regs.i2c_write(pointer, none);
       regs.i2c_read(count, expected);
       foreach (data[i]) begin
-        if (((data[i] ^ expected[i]) & mask) != 0)
+        bit [7:0] byte_mask;
+        byte_mask = mask;
+        // RESTORING changed while the byte was on the bus, so either value was read
+        if (8'(pointer + i) == RegWatchdog && restoring_changed >= started - 2) byte_mask[6] = 1'b0;
+        if (((data[i] ^ expected[i]) & byte_mask) != 0)
           error($sformatf("register %h byte %0d is %h expected %h", pointer, i, data[i], expected[i]
                 ));
       end
@@ -1402,11 +1709,13 @@ package bz_tb_pkg;
       value = (count > 1) ? int'({data[1], data[0]}) : int'(data[0]);
     endtask
 
-    // the sticky flags from STICKY0, STICKY1 and STICKY2, read in one transfer
+    // the sticky flags from STICKY0 to STICKY2 in one transfer and STICKY3 in another
     task automatic read_sticky(output logic [NumSticky-1:0] flags);
       logic [7:0] data[$];
+      logic [7:0] high[$];
       reg_read(RegSticky0, 4, data);
-      flags = {data[3][NumSticky-17:0], data[1], data[0]};
+      reg_read(RegSticky3, 1, high);
+      flags = {high[0][NumSticky-25:0], data[3], data[1], data[0]};
     endtask
 
     // every sticky flag against the models, with flags of events the models do not see
@@ -1580,18 +1889,25 @@ package bz_tb_pkg;
       end
     endtask
 
-    // Counters 0 to 21 in one transfer and, when asked, the histogram's in another. The
-    // second transfer is left out otherwise, so that tests with a tight cycle budget keep
-    // it, and the histogram's values then read -1.
-    task automatic read_counters(output int values[NumCounters], input bit hist = 1'b0);
+    // Counters 0 to 21 in one transfer and, when asked, the histogram's and the watchdog's
+    // in one more each. The later transfers are left out otherwise, so that tests with a
+    // tight cycle budget keep it, and those values then read -1.
+    task automatic read_counters(output int values[NumCounters], input bit hist = 1'b0,
+                                 input bit watchdog = 1'b0);
       logic [7:0] data[$];
       reg_read(RegCounterBase, 2 * FirstHistCounter, data);
       for (int i = 0; i < FirstHistCounter; i++) values[i] = {data[2*i+1], data[2*i]};
       for (int i = FirstHistCounter; i < NumCounters; i++) values[i] = -1;
-      if (!hist) return;
-      reg_read(RegHistCounterBase, 2 * (NumCounters - FirstHistCounter), data);
-      for (int i = FirstHistCounter; i < NumCounters; i++)
-        values[i] = {data[2*(i-FirstHistCounter)+1], data[2*(i-FirstHistCounter)]};
+      if (hist) begin
+        reg_read(RegHistCounterBase, 2 * (FirstWdCounter - FirstHistCounter), data);
+        for (int i = FirstHistCounter; i < FirstWdCounter; i++)
+          values[i] = {data[2*(i-FirstHistCounter)+1], data[2*(i-FirstHistCounter)]};
+      end
+      if (watchdog) begin
+        reg_read(RegWdCounterBase, 2 * (NumCounters - FirstWdCounter), data);
+        for (int i = FirstWdCounter; i < NumCounters; i++)
+          values[i] = {data[2*(i-FirstWdCounter)+1], data[2*(i-FirstWdCounter)]};
+      end
     endtask
 
     // compare the counters named in the list with the models
@@ -1600,9 +1916,14 @@ package bz_tb_pkg;
       int values[NumCounters];
       int expected;
       bit hist;
+      bit watchdog;
       hist = 1'b0;
-      foreach (indices[i]) hist |= indices[i] >= FirstHistCounter;
-      read_counters(values, hist);
+      watchdog = 1'b0;
+      foreach (indices[i]) begin
+        hist |= indices[i] >= FirstHistCounter && indices[i] < FirstWdCounter;
+        watchdog |= indices[i] >= FirstWdCounter;
+      end
+      read_counters(values, hist, watchdog);
       foreach (indices[i]) begin
         expected = chain.counter(indices[i]) + regs.counts[indices[i]] + extra[indices[i]];
         if (expected > 65535) expected = 65535;
@@ -1659,16 +1980,34 @@ package bz_tb_pkg;
       end
     endfunction
 
-    // latched values and the unmapped bytes read from HIST_LAST_SETUP up to HIST_SEQ
+    // Latched values and the other bytes read from HIST_LAST_SETUP up to HIST_SEQ: STICKY3,
+    // the watchdog's counters, WATCHDOG and unmapped bytes. WATCHDOG bit 6 is left out when
+    // RESTORING changed while the byte was read.
     function bit hist_check_latched(input logic [7:0] tail[$], input bz_hist_period period);
       int wrong;
       wrong = hist_values_wrong;
       hist_compare("HIST_LAST_SETUP", tail[0], 8'(period.last_setup));
       hist_compare("HIST_LAST_CROSSING", {tail[3], tail[2]}, 16'(period.last_crossing));
       hist_compare("HIST_LAST_PERIOD", {tail[5], tail[4]}, 16'(period.last_period));
-      hist_compare("address 65", tail[1], 0);
-      for (int i = 6; i < tail.size() - 1; i++)
-        hist_compare($sformatf("address %h", RegHistLastSetup + 8'(i)), tail[i], 0);
+      hist_compare("STICKY3", tail[1], 8'(regs.register_value(RegSticky3)));
+      for (int i = 6; i < tail.size() - 1; i++) begin
+        bit [7:0] address;
+        bit [7:0] expected;
+        bit [7:0] seen;
+        address = RegHistLastSetup + 8'(i);
+        expected = 0;
+        seen = tail[i];
+        if (address >= RegWdCounterBase && address < RegWatchdog) begin
+          expected = 8'(regs.register_value(address & 8'hFE) >> (8 * address[0]));
+        end else if (address == RegWatchdog) begin
+          expected = 8'(regs.register_value(address));
+          if (i2c.byte_cycles.size() <= 2 + i || restoring_changed >= i2c.byte_cycles[2+i] - 4) begin
+            expected[6] = 1'b0;
+            seen[6] = 1'b0;
+          end
+        end
+        hist_compare($sformatf("address %h", address), seen, expected);
+      end
       return hist_values_wrong == wrong;
     endfunction
 
@@ -1785,6 +2124,31 @@ package bz_tb_pkg;
         return;
       end
       hist_check_word(chain.hist.state.periods[low-1], word, value);
+    endtask
+
+    // WATCHDOG bits 4:0, a setting taken in the configuration state only
+    task automatic write_watchdog(input logic [NumMonitors-1:0] enables);
+      logic [7:0] data[$];
+      data = {8'(enables)};
+      reg_write(RegWatchdog, data);
+    endtask
+
+    // a test that has seen the store stop restoring, checked against the rounds owed
+    function void note_restored(input int store);
+      if (rounds_owed[store] != 0)
+        error($sformatf("store %0d stops restoring while it owes %0d rounds", store,
+                        rounds_owed[store]));
+    endfunction
+
+    // wait until the scope has seen the given number of recoveries, at most limit cycles
+    task automatic wait_recoveries(input scope_e scope, input int unsigned count,
+                                   input longint limit);
+      longint deadline;
+      deadline = now() + limit;
+      while (recoveries[scope] < count && now() < deadline) @(negedge vif.clk);
+      if (recoveries[scope] < count)
+        error($sformatf("scope %0d: %0d recoveries after %0d cycles, %0d awaited", scope,
+                        recoveries[scope], limit, count));
     endtask
 
     // link reset acting two slots after the current one

@@ -73,8 +73,30 @@ module tb_top;
         dut.u_encoder.u_conv.g_filter[2].u_filter.u_shape.g_copy[0].value_q[3],
         dut.u_encoder.u_conv.g_filter[1].u_filter.u_shape.g_copy[0].value_q[3],
         dut.u_encoder.u_conv.g_filter[0].u_filter.u_shape.g_copy[0].value_q[3]
-      })
+      }),
+      .recovery   (vif.recovery),
+      .wd_status  (dut.wd_status),
+      .store_round({dut.dec_ws_status.round, dut.ws_status.round}),
+      .held       (dut.held),
+      .verdict    (dut.verdict),
+      .trig_req   (dut.trig_req),
+      .trig_first (vif.trig_first),
+      .sda_oe     (vif.sda_oe)
   );
+
+  // recoveries in effect, each scope's reset lines voted against the hard reset's
+  function automatic logic vote(input logic [2:0] lines);
+    return (lines[0] & lines[1]) | (lines[0] & lines[2]) | (lines[1] & lines[2]);
+  endfunction
+
+  always_comb begin
+    vif.recovery[ScopeGrid] = vote(dut.rst_n) & ~vote(dut.grid_rst_n);
+    vif.recovery[ScopeStore] = vote(dut.rst_store_n) & ~vote(dut.store_rst_n);
+    vif.recovery[ScopeDecStore] = vote(dut.rst_store_n) & ~vote(dut.dec_store_rst_n);
+    vif.recovery[ScopeReadout] = vote(dut.rst_n) & ~vote(dut.readout_rst_n);
+    vif.recovery[ScopeI2c] = vote(dut.rst_n) & ~vote(dut.i2c_rst_n);
+    vif.round = {dut.dec_ws_status.round, dut.ws_status.round};
+  end
 
   // golden codewords for deposits
   logic [ ParamDataWidth-1:0] golden_data;
@@ -465,7 +487,303 @@ module tb_top;
     env.check_counters(indices, extra);
   endtask
 
+  // Watchdog faults. A fault is two copies of a bz_tmr_reg moved or frozen, which a single
+  // upset cannot do.
+
+  // The design's assertions presume no multiple upset, so those of the units a fault
+  // reaches are off from the fault until its recovery has ended. The simulator ignores the
+  // scope list and turns off every assert and assume directive. Cover directives are left
+  // out (directive type 5), so that the watchdog's cover points still count.
+  task automatic wd_grid_assertions(input bit on);
+    if (on) $assertcontrol(3, 15, 5, 0, dut.u_timing, dut.u_encoder, dut.u_decoder, dut.u_framer,
+                           dut.u_buffer, dut.u_readout, dut.u_hist);
+    else $assertcontrol(4, 15, 5, 0, dut.u_timing, dut.u_encoder, dut.u_decoder, dut.u_framer,
+                        dut.u_buffer, dut.u_readout, dut.u_hist);
+  endtask
+
+  task automatic wd_readout_assertions(input bit on);
+    if (on) $assertcontrol(3, 15, 5, 0, dut.u_readout, dut.u_buffer);
+    else $assertcontrol(4, 15, 5, 0, dut.u_readout, dut.u_buffer);
+  endtask
+
+  // bits of the timing unit's grid register that step by one in every cycle, the phase
+  int wd_phase_lsb = -1;
+
+  task automatic wd_find_phase();
+    int width;
+    logic [63:0] samples[8];
+    width = $bits(`BZ_WD_GRID.g_copy[0].value_q);
+    foreach (samples[i]) begin
+      samples[i] = 64'(`BZ_WD_GRID.g_copy[0].value_q);
+      env.wait_cycles(1);
+    end
+    for (int lsb = 0; lsb + 1 < width; lsb++) begin
+      bit steps;
+      steps = 1'b1;
+      for (int i = 0; i < 7; i++) steps &= 2'(samples[i+1] >> lsb) == 2'(samples[i] >> lsb) + 2'd1;
+      if (steps) begin
+        wd_phase_lsb = lsb;
+        return;
+      end
+    end
+    env.error("no phase counter found in the timing unit's grid register");
+  endtask
+
+  // copies 0 and 1 of the phase moved on by delta, in the current cycle
+  task automatic wd_move_phase(input int delta);
+    logic [$bits(`BZ_WD_GRID.g_copy[0].value_q)-1:0] value;
+    if (wd_phase_lsb < 0) return;
+    wd_grid_assertions(1'b0);
+    wd_grid_assertions_later();
+    #1ps;
+    value = `BZ_WD_GRID.g_copy[0].value_q;
+    value[wd_phase_lsb+:2] = value[wd_phase_lsb+:2] + 2'(delta);
+    `BZ_WD_GRID.g_copy[0].value_q = value;
+    value = `BZ_WD_GRID.g_copy[1].value_q;
+    value[wd_phase_lsb+:2] = value[wd_phase_lsb+:2] + 2'(delta);
+    `BZ_WD_GRID.g_copy[1].value_q = value;
+  endtask
+
+  // The side-band bit that carries a slot's presence, found from one slot sent without
+  // front-end words: a bit that is 1 in every cycle while frames pass, 0 for at most eight
+  // cycles while that slot passes, and 1 again after it. The latest such bit before the
+  // request is kept, with its first zero counted from the slot's cycle 0. A slot a multiple
+  // of eight slots later meets the bit in the same place.
+  int wd_present_bit = -1;
+  int wd_present_offset;
+  longint wd_present_slot;
+
+  localparam int WdSidebandMax = 512;
+
+  task automatic wd_find_present();
+    localparam int Before = 48;
+    localparam int After = 40;
+    int width;
+    logic [WdSidebandMax-1:0] samples[Before+After];
+    bz_slot faulty;
+    longint zero_cycle;
+    wd_present_slot = env.slot_number + 20;
+    faulty = new();
+    env.digitizer.plan(faulty);
+    faulty.fault = FaultNoFrame;
+    faulty.frame = 1'b0;
+    env.forced[env.fe_slot_of(int'(wd_present_slot))] = faulty;
+    env.wait_until(env.cycle_of(int'(wd_present_slot), 3) - Before);
+    width = $bits(`BZ_WD_SIDEBAND.g_copy[0].value_q);
+    if (width > WdSidebandMax) $fatal(1, "side-band of %0d bits, %0d handled", width, WdSidebandMax);
+    foreach (samples[i]) begin
+      samples[i] = WdSidebandMax'(`BZ_WD_SIDEBAND.g_copy[0].value_q);
+      env.wait_cycles(1);
+    end
+    wd_present_bit = -1;
+    for (int b = 0; b < width; b++) begin
+      int first;
+      int last;
+      bit before_ones;
+      before_ones = 1'b1;
+      for (int i = 0; i < Before; i++) before_ones &= samples[i][b];
+      if (!before_ones) continue;
+      first = -1;
+      last = -1;
+      for (int i = Before; i < Before + After; i++) begin
+        if (!samples[i][b]) begin
+          if (first < 0) first = i - Before;
+          last = i - Before;
+        end
+      end
+      if (first < 0 || last - first >= 8 || first > TriggerLatency - 3) continue;
+      if (!samples[Before+After-1][b]) continue;
+      if (wd_present_bit < 0 || first > wd_present_offset) begin
+        wd_present_bit = b;
+        wd_present_offset = first;
+      end
+    end
+    if (wd_present_bit < 0) env.error("no present bit found in the encoder's side-band");
+    else
+      $display("side-band present bit %0d, cleared from cycle %0d of the slot", wd_present_bit,
+               wd_present_offset);
+  endtask
+
+  // Copies 0 and 1 of the present bit of a slot cleared where the bit holds it; the slot must
+  // lie a multiple of eight slots after the one the bit was found with.
+  task automatic wd_clear_present(input int slot);
+    logic [$bits(`BZ_WD_SIDEBAND.g_copy[0].value_q)-1:0] value;
+    if (wd_present_bit < 0) return;
+    if ((longint'(slot) - wd_present_slot) % 8 != 0)
+      $fatal(1, "slot %0d is not a multiple of eight slots after slot %0d", slot, wd_present_slot);
+    env.wait_until(env.cycle_of(slot, 3) + wd_present_offset);
+    wd_grid_assertions(1'b0);
+    wd_grid_assertions_later();
+    #1ps;
+    value = `BZ_WD_SIDEBAND.g_copy[0].value_q;
+    value[wd_present_bit] = 1'b0;
+    `BZ_WD_SIDEBAND.g_copy[0].value_q = value;
+    value = `BZ_WD_SIDEBAND.g_copy[1].value_q;
+    value[wd_present_bit] = 1'b0;
+    `BZ_WD_SIDEBAND.g_copy[1].value_q = value;
+    env.chain.send_idle(slot);
+  endtask
+
+  // copies 0 and 1 of the serializer's state or link word or of the derandomizer's copy
+  // control held at a value until released, as an upset of both copies leaves a state
+  // machine stuck
+  logic [$bits(`BZ_WD_SERIAL.g_copy[0].value_q)-1:0] wd_serial_value;
+  logic [$bits(`BZ_WD_LINK.g_copy[0].value_q)-1:0] wd_link_value;
+  logic [$bits(`BZ_WD_DERAND.g_copy[0].value_q)-1:0] wd_derand_value;
+
+  task automatic wd_hold_serializer(input bit hold);
+    env.ro_rx.fault_open = hold;
+    if (hold) wd_readout_assertions(1'b0);
+    if (hold) begin
+      force `BZ_WD_SERIAL.g_copy[0].value_q = wd_serial_value;
+      force `BZ_WD_SERIAL.g_copy[1].value_q = wd_serial_value;
+    end else begin
+      release `BZ_WD_SERIAL.g_copy[0].value_q;
+      release `BZ_WD_SERIAL.g_copy[1].value_q;
+      wd_readout_assertions_later();
+    end
+  endtask
+
+  // the link word held idle drops ro_valid_o also on a stalled link, where the state held
+  // idle leaves the word in place
+  task automatic wd_hold_link(input bit hold);
+    env.ro_rx.fault_open = hold;
+    if (hold) wd_readout_assertions(1'b0);
+    if (hold) begin
+      // from the start of the next cycle, so that the bench and the watchdog see ro_valid_o
+      // fall in the same cycle
+      @(posedge clk);
+      #1ps;
+      force `BZ_WD_LINK.g_copy[0].value_q = wd_link_value;
+      force `BZ_WD_LINK.g_copy[1].value_q = wd_link_value;
+    end else begin
+      release `BZ_WD_LINK.g_copy[0].value_q;
+      release `BZ_WD_LINK.g_copy[1].value_q;
+      wd_readout_assertions_later();
+    end
+  endtask
+
+  // assertions back on once a released fault has been voted away and no readout recovery
+  // is under way
+  task automatic wd_readout_assertions_later();
+    fork
+      begin
+        env.wait_cycles(8);
+        while (vif.recovery[ScopeReadout] === 1'b1) env.wait_cycles(1);
+        env.wait_cycles(2);
+        wd_readout_assertions(1'b1);
+      end
+    join_none
+  endtask
+
+  // Assertions back on once the grid has recovered, locked again and filled its pipeline.
+  // Without a grid recovery within 2,000 cycles they stay off, because the fault stays.
+  task automatic wd_grid_assertions_later();
+    fork
+      begin
+        int unsigned seen;
+        longint deadline;
+        seen = env.recoveries[ScopeGrid];
+        deadline = env.now() + 2000;
+        while (env.recoveries[ScopeGrid] == seen && env.now() < deadline) env.wait_cycles(1);
+        if (env.recoveries[ScopeGrid] != seen) begin
+          while (!env.locked) env.wait_cycles(1);
+          env.wait_cycles(2 * TriggerLatency);
+          wd_grid_assertions(1'b1);
+        end else begin
+          $display("assertions of the grid's units left off: no grid recovery after the fault");
+        end
+      end
+    join_none
+  endtask
+
+  task automatic wd_hold_derand(input bit hold);
+    env.ro_rx.fault_open = hold;
+    if (hold) wd_readout_assertions(1'b0);
+    if (hold) begin
+      force `BZ_WD_DERAND.g_copy[0].value_q = wd_derand_value;
+      force `BZ_WD_DERAND.g_copy[1].value_q = wd_derand_value;
+    end else begin
+      release `BZ_WD_DERAND.g_copy[0].value_q;
+      release `BZ_WD_DERAND.g_copy[1].value_q;
+      wd_readout_assertions_later();
+    end
+  endtask
+
+  // the serializer's and the derandomizer's state of an idle readout, taken when no entry is
+  // in use and ro_valid_o is low
+  task automatic wd_sample_idle_readout();
+    int waited;
+    waited = 0;
+    while ((vif.ro_valid !== 1'b0 || env.chain.readout.in_use(env.relative(env.now())) != 0) &&
+           waited < 20_000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (waited >= 20_000) env.error("no idle readout to sample");
+    env.wait_cycles(2);
+    wd_serial_value = `BZ_WD_SERIAL.g_copy[0].value_q;
+    wd_link_value = `BZ_WD_LINK.g_copy[0].value_q;
+    wd_derand_value = `BZ_WD_DERAND.g_copy[0].value_q;
+  endtask
+
+  // the first cycle of the next recovery of a scope, -1 when none comes within limit cycles
+  task automatic wd_wait_recovery(input scope_e scope, input longint limit, output longint first);
+    int unsigned seen;
+    longint deadline;
+    seen = env.recoveries[scope];
+    deadline = env.now() + limit;
+    while (env.recoveries[scope] == seen && env.now() < deadline) env.wait_cycles(1);
+    first = (env.recoveries[scope] == seen) ? -1 : env.recovery_starts[scope][$];
+  endtask
+
+  // every counter against the models, the listed ones left out
+  task automatic wd_check_counters(input int left_out[$], input int extra[NumCounters] =
+                                   '{default: 0});
+    int indices[$];
+    for (int i = 0; i < NumCounters; i++) begin
+      bit skip;
+      skip = 1'b0;
+      foreach (left_out[j]) skip |= left_out[j] == i;
+      if (!skip) indices.push_back(i);
+    end
+    env.check_counters(indices, extra);
+  endtask
+
+  // SEFI_RECOVERIES and I2C_TIMEOUTS that a test expects to read at its end, 0 unless the
+  // test sets them; the counters are read in every test, so a false trip fails it
+  int expected_sefi_recoveries;
+  int expected_i2c_timeouts;
+
+  task automatic expect_recoveries(input int sefi, input int i2c_timeouts);
+    expected_sefi_recoveries = sefi;
+    expected_i2c_timeouts = i2c_timeouts;
+  endtask
+
+  // counters 25 and 26 over i2c against the test's expectation and the model's count of the
+  // recoveries seen on the reset lines
+  task automatic check_recoveries();
+    logic [7:0] data[$];
+    int sefi;
+    int timeouts;
+    watchdog_limit += 20_000;
+    env.reg_read(RegWdCounterBase, 4, data);
+    sefi = int'({data[1], data[0]});
+    timeouts = int'({data[3], data[2]});
+    if (sefi != expected_sefi_recoveries || timeouts != expected_i2c_timeouts)
+      env.error($sformatf("SEFI_RECOVERIES %0d and I2C_TIMEOUTS %0d, the test expects %0d and %0d",
+                          sefi, timeouts, expected_sefi_recoveries, expected_i2c_timeouts));
+    if (sefi != env.regs.counter_value(CntSefiRecoveries) ||
+        timeouts != env.regs.counter_value(CntI2cTimeouts))
+      env.error($sformatf("SEFI_RECOVERIES %0d and I2C_TIMEOUTS %0d, the reset lines showed %0d and %0d",
+                          sefi, timeouts, env.regs.counter_value(CntSefiRecoveries),
+                          env.regs.counter_value(CntI2cTimeouts)));
+    $display("%s: SEFI_RECOVERIES %0d, I2C_TIMEOUTS %0d, recoveries by scope %p", test_name, sefi,
+             timeouts, env.recoveries);
+  endtask
+
   task automatic pass_or_fail(input int min_frames, input int min_records);
+    check_recoveries();
     env.check_cal_pulses();
     verdict = 1'b1;
     if (env.finish(test_name, min_frames, min_records)) begin
@@ -549,6 +867,11 @@ module tb_top;
   `include "tests/test_hist_update_upset.svh"
   `include "tests/test_hist_parity_upset.svh"
   `include "tests/test_hist_copy_upset.svh"
+  `include "tests/test_wd_frame.svh"
+  `include "tests/test_wd_lock.svh"
+  `include "tests/test_wd_readout.svh"
+  `include "tests/test_wd_grid_inflight.svh"
+  `include "tests/test_wd_readout_full.svh"
 
   // Each test runs in a process of its own, so that the simulator compiles every test as a
   // coroutine of its own and not all of them as one.
@@ -633,6 +956,12 @@ module tb_top;
   `BZ_TEST("hist_update_upset", test_hist_update_upset())
   `BZ_TEST("hist_parity_upset", test_hist_parity_upset())
   `BZ_TEST("hist_copy_upset", test_hist_copy_upset())
+  `BZ_TEST("wd_frame", test_wd_frame())
+  `BZ_TEST("wd_lock", test_wd_lock())
+  `BZ_TEST("wd_readout", test_wd_readout())
+  `BZ_TEST("wd_grid_inflight", test_wd_grid_inflight())
+  `BZ_TEST("wd_readout_full", test_wd_readout_full())
+  `include "bz_wd_tests.svh"
 `undef BZ_TEST
 
   // the parameter load in parts, one process for all parts

@@ -244,7 +244,7 @@ module tb_model;
     bit [7:0] expected_reset[bit [7:0]];
     expected_reset = '{
         8'h00: 8'hB2,
-        8'h01: 8'h06,
+        8'h01: 8'h07,
         8'h02: 8'h00,
         8'h03: 8'h00,
         8'h08: 8'd64,
@@ -1267,7 +1267,7 @@ module tb_model;
     bz_hist_period frozen;
     regs.i2c_write(8'h5C, none);
     regs.i2c_read(24, data);
-    foreach (data[i]) check(data[i] == ((i == 6) ? 8'h40 : 8'h00), $sformatf(
+    foreach (data[i]) check(data[i] == ((i == 6) ? 8'h40 : (i == 18) ? 8'h1F : 8'h00), $sformatf(
           "register %h reads %h after reset", 8'h5C + i, data[i]));
     regs.i2c_write(8'h6F, none);
     regs.i2c_read(1 + 4 * HistWords, data);
@@ -1358,6 +1358,166 @@ module tb_model;
           "HIST counters merged into the chain's");
   endtask
 
+  // WATCHDOG, counters 25 and 26, STICKY2 and STICKY3 as software sees them
+  task automatic check_watchdog_registers();
+    bz_model_params store = new();
+    bz_reg_model regs = new(store);
+    bit [7:0] data[$];
+    bit [7:0] none[$];
+    regs.i2c_write(RegWatchdog, none);
+    regs.i2c_read(1, data);
+    check(data[0] == 8'h1F, $sformatf("WATCHDOG reads %h after reset", data[0]));
+    regs.i2c_write(RegWatchdog, '{8'hF5});
+    check(regs.cfg.watchdog == 5'h15 && regs.counts[CntRefusedWrites] == 0,
+          "WATCHDOG bits 4:0 taken in the configuration state");
+    regs.i2c_write(RegCtrl, '{8'h01});
+    regs.enter_run();
+    regs.i2c_write(RegWatchdog, '{8'h1F});
+    check(regs.cfg.watchdog == 5'h15 && regs.counts[CntRefusedWrites] == 1,
+          "WATCHDOG refused in the run state");
+    check(bz_reg_model::counter_index(8'h6A) == 25 && bz_reg_model::counter_index(8'h6D) == 26 &&
+          bz_reg_model::counter_index(8'h69) == -1 && bz_reg_model::counter_index(8'h6E) == -1 &&
+          bz_reg_model::counter_index(8'h62) == -1 && bz_reg_model::counter_address(26) == 8'h6C,
+          "watchdog counter addresses");
+
+    // a grid, a readout, a store and an I2C recovery
+    regs.recovery(ScopeGrid, MonLock);
+    regs.recovery(ScopeReadout, MonReadout);
+    regs.recovery(ScopeDecStore, MonScrub);
+    regs.recovery(ScopeI2c, MonI2c);
+    regs.i2c_write(RegWdCounterBase, none);
+    regs.i2c_read(4, data);
+    check(data[0] == 3 && data[1] == 0 && data[2] == 1 && data[3] == 0,
+          $sformatf("SEFI_RECOVERIES and I2C_TIMEOUTS read %p", data));
+    regs.i2c_write(RegWatchdog, none);
+    regs.i2c_read(1, data);
+    check(data[0] == 8'h75, $sformatf("WATCHDOG with TAG_UNSYNC and RESTORING reads %h", data[0]));
+    regs.i2c_write(RegSticky2, none);
+    regs.i2c_read(1, data);
+    check(data[0] == 8'hC0, $sformatf("STICKY2 %h with WD_LOCK and WD_SCRUB", data[0]));
+    regs.i2c_write(RegSticky3, none);
+    regs.i2c_read(1, data);
+    check(data[0] == 8'h03, $sformatf("STICKY3 %h with WD_READOUT and WD_I2C", data[0]));
+    regs.i2c_write(RegSticky3, '{8'h01});
+    regs.i2c_write(RegSticky3, none);
+    regs.i2c_read(1, data);
+    check(data[0] == 8'h02, "WD_READOUT cleared by writing 1");
+    regs.i2c_write(RegCtrl, '{8'h03});
+    check(regs.counter_value(CntSefiRecoveries) == 0 && regs.counter_value(CntI2cTimeouts) == 0,
+          "CTRL.CLEAR clears counters 25 and 26");
+  endtask
+
+  // a readout recovery with eight entries held and drops on the youngest, and accepts
+  // decided around its reset cycles
+  task automatic check_readout_recovery();
+    bz_readout_model readout = new();
+    bz_slot_out target = new();
+    longint first;
+    target.present = 1'b1;
+    target.raw = '0;
+    for (longint s = 100; s < 120; s++) begin
+      readout.accept(s, target);
+      readout.note_slot(s);
+    end
+    check(readout.pending_records() == 20 && readout.counts[CntDroppedAccepts] == 12,
+          "eight entries and twelve drops owed");
+    first = slot_cycle(120, 3);
+    readout.recover(first);
+    check(readout.counts[CntLostRecords] == 20 && readout.pending_records() == 0,
+          "every owed record lost");
+    check(readout.in_use(first - 1) == 8 && readout.in_use(first) == 0,
+          "entries free from the first reset cycle");
+    readout.accept(121, target);
+    check(readout.counts[CntLostRecords] == 21 && readout.pending_records() == 0,
+          "accept decided in the reset cycles lost");
+    readout.accept(122, target);
+    check(readout.pending_records() == 1 && readout.stream[$].event_number == 24'd21,
+          "accept after the reset keeps its event number");
+    check(readout.counts[CntAccepts] == 22, "every accept counted");
+  endtask
+
+  // a grid recovery under traffic: the slot under way, the numbers, training and TAG_UNSYNC
+  // until both resets, suspect frames, and a copy cut in flight
+  task automatic check_grid_recovery();
+    bz_model_params params = new();
+    bz_chain_model chain;
+    bz_slot_in in;
+    bz_slot_out out;
+    int suspect_before;
+    params.draw(13);
+    chain = new(params);
+    chain.cfg = bz_model_params::draw_cfg();
+    chain.cfg.latency = 8'd40;
+    chain.cfg.align_len = 8'd2;
+    chain.cfg.prbs_len = 16'd3;
+    chain.note_run(-1, 1'b1);
+    for (int s = 0; s < 60; s++) begin
+      in = new();
+      for (int q = 0; q < WordsPerFrame; q++) begin
+        in.valid[q] = 1'b1;
+        in.first[q] = (q == 0);
+        in.data[q]  = {16{12'(500 + 7 * s + q)}};
+      end
+      if (s == 57) begin
+        in.fc_bytes.push_back(bz_fc_codec::encode(FcAccept));
+        in.fc_phases.push_back(0);
+      end
+      out = chain.step(in);
+      if (s >= 9) chain.hist_frame(s - 9, 1'b0, 1'b0);
+    end
+
+    // reset in phase 3 of slot 60, after the accept of slot 58 and the one of slot 60
+    in = new();
+    in.fc_bytes.push_back(bz_fc_codec::encode(FcAccept));
+    in.fc_phases.push_back(0);
+    for (int q = 0; q < 3; q++) begin
+      in.valid[q] = 1'b1;
+      in.first[q] = (q == 0);
+    end
+    out = chain.step(in);
+    in = new();
+    chain.grid_cut(in, slot_cycle(61, 3));
+    check(chain.readout.stream.size() == 2 && chain.readout.stream[1].kind == RecNoData,
+          "copy of the accept two cycles before the reset cut");
+    check(chain.readout.stream[0].kind == RecData && chain.readout.stream[0].no_data_allowed,
+          "copy of the accept 14 cycles before the reset may be cut");
+    check(chain.tag_unsync, "TAG_UNSYNC set by the recovery");
+    check(chain.history[53].final_flags && !chain.history[53].lost && chain.history[54].lost,
+          "frames requested before the reset kept, the others lost");
+    check(chain.hist.state.next_boundary == 62, "every boundary before the reset processed");
+
+    chain.relock(1000);
+    suspect_before = chain.counts[CntSuspectFrames];
+    for (int s = 0; s < 40; s++) begin
+      in = new();
+      for (int q = 0; q < WordsPerFrame; q++) begin
+        in.valid[q] = 1'b1;
+        in.first[q] = (q == 0);
+        in.data[q]  = {16{12'(900 + 3 * s + q)}};
+      end
+      if (s == 11) begin
+        in.fc_bytes.push_back(bz_fc_codec::encode(FcPeriodReset));
+        in.fc_phases.push_back(2);
+      end
+      if (s == 19) begin
+        in.fc_bytes.push_back(bz_fc_codec::encode(FcCrossingReset));
+        in.fc_phases.push_back(1);
+      end
+      out = chain.step(in);
+      check(out.crossing == 12'((s < 20) ? s : s - 20), $sformatf("slot %0d crossing after relock", s));
+      check(out.unsync == (s < 20), $sformatf("slot %0d unsynchronized %b", s, out.unsync));
+      check(out.in_training == (s < 5), $sformatf("slot %0d training %b", s, out.in_training));
+      if (s == 0) check(out.frame_no_throttle[117:116] == CtrlAlign, "alignment from slot 0");
+      if (s >= 9) chain.hist_frame(s - 9, 1'b0, 1'b0);
+    end
+    check(!chain.tag_unsync, "TAG_UNSYNC cleared at slot 20");
+    check(chain.counts[CntSuspectFrames] - suspect_before == 15,
+          "data frames 5 to 19 suspect and counted");
+    check(chain.history[12].suspect && !chain.history[20].suspect, "suspect until slot 20");
+    check(chain.counts[CntTrainingFrames] == 5 && chain.counts[CntLinkResets] == 0,
+          "training after the relock counted as training frames only");
+  endtask
+
   initial begin
     check_crc();
     check_records();
@@ -1394,6 +1554,9 @@ module tb_model;
     check_hist_errors();
     check_hist_registers();
     check_hist_chain();
+    check_watchdog_registers();
+    check_readout_recovery();
+    check_grid_recovery();
     if (errors != 0 || checks < 3 * MinFrames * 22 + 4 * MinFrames * (16 + 64 + 3) + 16 * 38 +
                                 4 * 160 * (16 + 64 + 6) + 2 * 160 * 64 + 3 * 128 + 40 * 100 + 80)
       $fatal(1, "%0d errors in %0d checks", errors, checks);
