@@ -38,8 +38,10 @@ endif
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests.list 2>/dev/null)
+# tests that hold the block idle for millions of cycles, run from a build without coverage
+PLAIN_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests_plain.list 2>/dev/null)
 
-.PHONY: all lint test elab ci accuracy mutants synth gate pnr coverage coverage-report formal formal-% gate-rtl unit-% top-build top-% campaign-long seeds seed-% mutant-% mutants-count clean
+.PHONY: all lint test elab ci accuracy mutants synth gate pnr coverage coverage-report formal formal-% gate-rtl unit-% top-build top-plain-build plain-% top-% campaign-long seeds seed-% mutant-% mutants-count clean
 
 all: lint test elab
 
@@ -78,6 +80,15 @@ top-build:
 		-f dv/top/files.f +incdir+$(UPSET_DIR) --top-module tb_top \
 		-Mdir $(BUILD)/top -o Vtb > $(BUILD)/top/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/top/build.log; exit 1; }
+
+# the same testbench without coverage, in its own folder
+PLAIN_BUILD = $(BUILD)/plain
+
+top-plain-build:
+	$(MAKE) --no-print-directory BUILD=$(PLAIN_BUILD) COVERAGE=0 TOP_JOBS=$(JOBS) top-build
+
+plain-%:
+	$(MAKE) --no-print-directory BUILD=$(PLAIN_BUILD) COVERAGE=0 top-$*
 
 top-%:
 	@mkdir -p $(BUILD)/top
@@ -135,7 +146,7 @@ campaign-long:
 
 # every top-level test on more seeds, each seed in its own folder under $(BUILD)/seeds
 SEEDS ?= 2 3 4 5 6
-SEED_RUNS := $(foreach seed,$(SEEDS),$(TOP_TESTS:%=seed-$(seed)-%))
+SEED_RUNS := $(foreach seed,$(SEEDS),$(TOP_TESTS:%=seed-$(seed)-%) $(PLAIN_TESTS:%=seed-$(seed)-%))
 
 seeds: top-build
 	BUILD=$(BUILD) LOGS=$(BUILD)/seeds/logs CORES=$(PARALLEL) scripts/run_tests.sh $(SEED_RUNS:%=%@1)
@@ -152,7 +163,8 @@ seed-%:
 PARALLEL ?= 4
 CORES ?= $(shell nproc)
 BUILD_TARGETS := $(if $(TOP_TESTS),top-build) $(UNIT_TESTS:%=unit-%)
-TEST_TARGETS := $(BUILD_TARGETS) $(TOP_TESTS:%=top-%:top-build@1) accuracy:top-build@1
+TEST_TARGETS := $(BUILD_TARGETS) $(PLAIN_TESTS:%=top-%:top-build@1) $(TOP_TESTS:%=top-%:top-build@1) \
+	accuracy:top-build@1
 
 test:
 	BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) CORES=$(CORES) scripts/run_tests.sh $(TEST_TARGETS)
@@ -289,8 +301,9 @@ CI_TOP_JOBS ?= 6
 # the top-level build keeps its cores busy only while compiling, so it holds fewer slots
 # than its compiler jobs and the unit tests and mutants fill the rest during verilation
 CI_TOP_SLOTS ?= 4
-CI_TARGETS := $(if $(TOP_TESTS),top-build@$(CI_TOP_SLOTS)) $(FORMAL_PROOFS:%=formal-%@1) $(UNIT_TESTS:%=unit-%@1) \
-	$(MUTANT_FIRST) $(TOP_TESTS:%=top-%:top-build@1) accuracy:top-build@1 $(MUTANT_REST) lint@1 elab@1 \
+CI_TARGETS := $(if $(TOP_TESTS),top-build@$(CI_TOP_SLOTS)) $(if $(PLAIN_TESTS),top-plain-build@2) \
+	$(FORMAL_PROOFS:%=formal-%@1) $(UNIT_TESTS:%=unit-%@1) $(MUTANT_FIRST) \
+	$(PLAIN_TESTS:%=plain-%:top-plain-build@1) $(TOP_TESTS:%=top-%:top-build@1) accuracy:top-build@1 $(MUTANT_REST) lint@1 elab@1 \
 	coverage-report:$(call after,$(COVERAGE_RUNS))@1 mutants-count:$(call after,$(MUTANT_IDS:%=mutant-%))@1
 
 # every build goes through one compiler cache, which starts empty, so the unit tests share

@@ -71,6 +71,7 @@ set units {
   readout         u_readout.*
   slow_control    {u_i2c.* u_regfile.* u_seu.*}
   histogram       u_hist.*
+  watchdog        u_watchdog.*
 }
 if {$top ne "bz_top"} {
   set units [list $top *]
