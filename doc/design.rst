@@ -12,8 +12,9 @@ Units
 =====================  ===================================================================
 Module                 Contents
 =====================  ===================================================================
-``bz_top``             reset synchronizers, unit instances, event merge with the
-                       decoder store's events moved to the decoder's fields
+``bz_top``             reset synchronizers, recovery reset lines, unit instances, event
+                       merge with the decoder store's events moved to the decoder's
+                       fields
 ``bz_timing``          phase counter and lock, fast-command decode and actions, crossing
                        and period counters, slot index and count, snapshot
 ``bz_encoder``         ``bz_capture``, ``bz_conv``, ``bz_dense``, ``bz_scorer``, the
@@ -33,6 +34,10 @@ Module                 Contents
 ``bz_seu_mgr``         event counters and sticky flags
 ``bz_score_hist``      score histogram: bins, two SECDED banks, marks, swaps and the
                        host's read port, see `Score histogram`_
+``bz_watchdog``        five monitors, its own record of the grid, the verdict delay,
+                       TAG_UNSYNC, the restoring states, the recovery sequencer and the
+                       recovery line flops, see `Watchdog`_
+``bz_wd_monitor``      triplicated count of one monitor against its bound
 =====================  ===================================================================
 
 The common library in ``rtl/common`` holds ``bz_pkg`` with every shared type,
@@ -50,6 +55,45 @@ is deselected on an edge before any of the logic that drives it is reset. Every 
 ``rst_ni``. Copy k of every ``bz_tmr_reg`` is reset by bit k, so an upset in one
 synchronizer resets one copy only and voting repairs it. Other reset flops use the
 majority of the three bits from ``bz_rst_vote``.
+
+The watchdog (`Watchdog`_) drives ``recover_n``, three flops per recovery scope, each a
+registered copy of the voted recovery request. ``bz_top`` forms the reset of each scope
+copy by copy, ANDing copy k of a synchronizer with copy k of the scope's lines.
+
+=====================  ================================================  ================================
+Net                    Copy k                                            Reset ports
+=====================  ================================================  ================================
+``rst_n``              first synchronizer                                ``u_regfile``, ``u_seu``,
+                                                                         ``u_hist``, ``u_watchdog``,
+                                                                         ``rst_ni`` of ``u_timing``,
+                                                                         ``u_buffer`` and ``u_readout``
+``grid_rst_n``         ``rst_n[k] & recover_n[ScopeGrid][k]``            ``grid_rst_ni`` of ``u_timing``
+                                                                         and ``u_buffer``, ``u_encoder``,
+                                                                         ``u_decoder``, ``u_framer``
+``store_rst_n``        ``rst_store_n[k] & recover_n[ScopeStore][k]``     ``u_store``
+``dec_store_rst_n``    ``rst_store_n[k] & recover_n[ScopeDecStore][k]``  ``u_dec_store``
+``readout_rst_n``      ``rst_n[k] & recover_n[ScopeReadout][k]``         ``readout_rst_ni`` of
+                                                                         ``u_readout``
+``buffer_read_rst_n``  ``rst_n[k] & recover_n[ScopeGrid][k] &``          ``read_rst_ni`` of
+                       ``recover_n[ScopeReadout][k]``                    ``u_buffer``
+``i2c_rst_n``          ``rst_n[k] & recover_n[ScopeI2c][k]``             ``u_i2c``
+=====================  ================================================  ================================
+
+A unit that keeps state outside its scope takes the hard reset on ``rst_ni`` as well:
+the timing unit for SNAP_CROSSING and SNAP_PERIOD, the buffer for its cut flag, and the
+readout for the event number, the count of records owed and the lost-record queue.
+Both operands of every AND are flop outputs, so a recovery asserts and releases on a
+clock edge, and only a hard reset asserts asynchronously. An upset of one line flop
+lowers one copy for one cycle, which resets copy k of the unit's ``bz_tmr_reg``
+registers only, and the vote repairs them at the next edge. Its ``bz_rst_vote``
+ignores it.
+
+The top-level checkers in ``bz_top`` run the trigger-link and decoder checks on the
+voted ``grid_rst_n`` and the readout handshake and record checks on the voted
+``readout_rst_n``, so a recovery restarts them like a reset of its scope, and a record
+cut by a readout recovery is not taken for a framing error. Assertions compare every
+unit's reset ports with these nets copy by copy, so a scope's reset never reaches a unit
+outside it.
 
 Common library
 --------------
@@ -87,7 +131,10 @@ the phase of the current cycle at the input ports, and ``locked`` rises in phase
 of slot 0. ``index`` (slot number modulo 256), ``count`` (slot number saturated at
 256), ``crossing`` and ``period`` describe slot s in phases 1, 2 and 3 of slot s and
 phase 0 of slot s+1. Command pulses for slot s (``accept``, ``link_reset``,
-``cal_pulse``, ``snapshot``) are high in phase 1 of slot s.
+``cal_pulse``, ``snapshot``, ``crossing_reset``, ``period_reset``) are high in phase 1
+of slot s. The watchdog's ``wd_status.tag_unsync`` for slot s is valid in the same
+cycles as ``crossing``, and ``wd_status.train`` is high in phase 1 of slot 0 of the
+first lock after a grid recovery.
 
 With cycle 0 the cycle of word 3 of a slot and c_q the cycle of word q, the
 internal interfaces are valid as follows.
@@ -111,6 +158,7 @@ metadata to the buffer                     8
 accept decision in ``bz_readout``          phase 1 of the accepting slot
 histogram update written                   32
 histogram swap                             phase 1 of the swapping slot
+``bz_verdict_t`` from capture's verdict    2
 =========================================  =======================================
 
 The capture unit writes a quarter to the latency buffer in every cycle after lock,
@@ -315,6 +363,33 @@ the round budget, and ``status_o.idle`` keeps its meaning.
 working-copy write of that word unless it is uncorrectable, and ``swept`` rises in the
 next cycle, in the first pass after the enable rose. It falls on the first edge at
 which ``enable_i`` is low.
+
+Requests, rounds and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register file holds a load or readback on ``ws_req_i`` until the store takes it.
+The port copies a request into its pending register (``u_load`` or ``u_readback``) in
+the cycle after it appears, when that register is empty, and takes it in the cycle in
+which the port is granted to it. ``status_o.ready`` is high in that cycle, so a request
+is taken in its second cycle at the earliest, and later while the round's budget is
+spent. A readback past the map is taken at once and answered with zero. A taken load
+is in the port register at the next edge, and a taken readback is answered four cycles
+after the take.
+
+The store's reset (``store_rst_n`` or ``dec_store_rst_n``) clears the pending
+registers together with the sweep, the queue and the marks. A request that was not
+taken is copied again from the held request once the reset ends, so a load is never
+lost. The port register is not reset and writes the golden SRAM at the edge after the
+take, so a load taken before the reset is written before it. A readback taken in the
+last cycles before the reset loses its answer, and ``ready`` stays low during the
+reset.
+
+``status_o.round`` is the ``last`` bit of ``u_write_ctrl``, high for one cycle with
+the working-copy write of word ``Map.words`` - 1 from the decoded sweep read, four
+cycles after that read was granted. After a reset or an enable the first pulse ends a
+full pass from word 0. Loads, readbacks and priority scrubs lengthen a round by the
+cycles they take from the sweep, and the write of the last word by a priority scrub
+ends no round.
 
 Checks and proofs
 ~~~~~~~~~~~~~~~~~
@@ -703,6 +778,60 @@ counted in TMR_CORRECTED. The frame leaves unchanged, so its suspect bit and CRC
 describe the frame on the link. The framer reports no parity hits. The word voters
 add one gate level in front of the word select into ``u_out``.
 
+Readout
+-------
+
+The accept controller, the derandomizer and the serializer take the readout's own
+reset ``readout_rst_ni``, so a readout recovery empties the derandomizer, drops the
+word on the link and starts the serializer at a header. Three registers of the accept
+controller take the hard reset ``rst_ni`` alone, because they must survive the
+recovery. All are ``bz_tmr_reg``.
+
+==================================  =======  ===============================================
+Register                            Reset    Contents
+==================================  =======  ===============================================
+``u_queue``                         readout  write and read pointers, entries in use, full
+``g_descriptor[e].u_descriptor``    readout  pending, ready, no data, event number, drops
+``u_event_number``                  hard     event number of the next accept
+``u_owed``                          hard     records owed, and whether the readout was in
+                                             reset in the cycle before (``recovering``)
+``u_lost``                          hard     lost records not yet sent as events
+==================================  =======  ===============================================
+
+The count of records owed rises with every accept that takes an entry or counts a drop,
+and falls when a trailer is transferred. Accepts in the reset cycles see an empty queue,
+so they count as taking an entry and are owed like any other. In the first cycle after the reset (``restart``, ``recovering`` set
+and the reset released) the count moves to ``u_lost`` and the new count starts from
+the accept of that cycle. ``lost_o`` is high in every cycle in which ``u_lost`` holds
+an event or one arrives, and ``u_lost`` keeps the rest. A drop beyond the per-entry
+count joins the same queue, so two lost records never meet in one cycle of the
+event counter. The count and the queue are ``OwedWidth`` (20) bits wide. The owed
+count is at most nine times 65,536 (eight entries and the record being sent, each with
+its drops), and their sum never grows while the queue is not empty, since it sends one
+event per cycle and gains at most one.
+
+``held_o`` is high while an entry is in use, taken from the voted ``u_queue``. The
+watchdog reads it in place of the descriptors, so a stuck serializer with entries held
+counts for READOUT whatever ``ro_ready_i`` does.
+
+A grid recovery resets the latency buffer's read sequencer but not the readout. When
+the buffer stops a copy, it sends ``rd_rsp_i.cut``. ``bz_derand`` completes the copy with
+``copy_cut_o``, and also cuts a copy that still misses rows when the next request
+leaves, because a grid recovery can fall between the two. The accept controller then
+marks the entry ready with no data, so it sends a no-data record with its own event
+number. The serializer copies ``meta.unsync`` into header bit 25 of a data record.
+
+Assertions in ``bz_readout`` check that the owed count equals the records held by
+the pending descriptors with their drops plus what the serializer has left of its
+record, in every cycle outside ``restart``, and that the link, throttle, ``held_o``
+and the read request are low in the readout's reset. ``bz_serializer`` checks that
+every word after a reset or a trailer carries ``ro_first_o``. ``make formal-accept``
+proves the accept controller against ``bz_accept_check`` by k-induction, with
+readout recoveries of up to four cycles at any time: occupancy, throttle,
+``held_o``, the decisions, the entries and their order, no-data marks including cut
+copies, the event number, the owed count and the lost queue. The sum over the
+entries is left to simulation, because it keeps the induction from completing.
+
 Score histogram
 ---------------
 
@@ -789,45 +918,229 @@ All of these are ``bz_tmr_reg`` and reset by ``rst_ni``. The banks are reset to 
 as well. ``bin_reg`` registers and ``update_code_q`` are not reset, and a bin register
 with bad parity after reset holds no frame's bin, so it is not counted.
 
+Watchdog
+--------
+
+``bz_watchdog`` (``u_watchdog`` in ``bz_top``) watches five conditions and resets the
+units of a scope for four cycles when one of them has held for its bound. It is reset by
+``rst_n`` alone, so no recovery touches it. Its inputs are the block's ``fe_valid_i``,
+``fe_first_i``, ``trig_first_o``, ``ro_valid_o`` and ``sda_oe_o``, the command pulses of
+the timing unit, capture's verdict ``bz_verdict_t`` (``verdict``, cycle 2), the framer's
+request of cycle 30, the round pulses of both stores and ``held_o`` of the readout, which
+the accept controller drives from a register while any derandomizer entry is in use.
+The timing unit's ``slot_o`` is read by an assertion only.
+
+The watchdog keeps its own record of the grid in ``u_record`` rather than reading
+``slot_o``, so that a phase counter moved by a multiple upset cannot hide its own fault.
+It locks on the first cycle with ``fe_valid_i`` and ``fe_first_i`` high, exactly like the
+timing unit, and steps its phase in every cycle after. A grid recovery clears the record
+from the cycle after its request to its last reset cycle, so the record relocks in the
+same cycle as the timing unit once the reset has ended. The record also counts the slots
+since the lock up to 9 and notes whether ``fe_valid_i`` was high in any cycle of the
+current and of the previous slot.
+
+Monitors
+~~~~~~~~
+
+With cycle 0 the cycle of word 3 at the ports, the monitors sample as follows.
+
+=======  =============================================  ==================  =================
+Monitor  Sampled                                        Counted             Trip
+=======  =============================================  ==================  =================
+FRAME    ``trig_first_i`` in every cycle from cycle 32  nothing, bound one  the cycle of the
+         of slot 0, the delayed verdict and the         occurrence          violation
+         request of cycle 30 in cycle 34
+LOCK     ``verdict_i`` in phase 1 of slot s+1 with      slots, one step in  phase 1 after the
+         ``fe_valid_i`` over the four cycles of         phase 1             64th slot
+         slot s
+SCRUB    ``store_status_i[i].round`` and the store's    cycles per store    5,120th cycle
+         enable, in every cycle
+READOUT  ``held_i`` and ``ro_valid_i`` in every cycle   cycles              1,024th cycle
+I2C      ``sda_oe_i`` in every cycle                    cycles              2^21st cycle
+=======  =============================================  ==================  =================
+
+FRAME compares ``trig_first_i`` with the record's phase 3 from phase 3 of slot 8, which
+is cycle 32 of slot 0. ``u_verdicts`` shifts in the verdict's present bit in phase 1 of
+every slot from slot 1 on and keeps eight of them, and it registers the present bit of
+the framer's request in every phase 1. In phase 1 of slot s+9, which is cycle 34 of slot
+s, the oldest verdict is that of slot s and the request registered one slot earlier is
+that of cycle 30 of slot s. A present verdict with a request without a frame trips FRAME.
+A missing verdict counts as no frame for LOCK.
+
+The counted monitors are ``bz_wd_monitor`` instances. The count holds the number of
+steps before the current one in which the condition held, and the monitor trips when the
+condition holds in a step while the count is one less than the bound. The count is
+cleared in a step without the condition, at the trip, while the monitor's WATCHDOG bit
+is clear, and while its scope has a trip waiting or a recovery requested or in reset,
+that is from the cycle after the trip to the last reset cycle. LOCK is also cleared
+while the record is unlocked. FRAME and LOCK share the grid scope, so a trip of either
+masks both until the grid recovery has ended.
+
+Recovery sequencer
+~~~~~~~~~~~~~~~~~~
+
+``u_sequencer`` runs one recovery of the grid, the two stores and the readout at a time
+and the I2C recovery beside it. A trip in cycle t requests its scope in cycles t+1 to
+t+4, and each line flop of the scope loads the inverted voted request, so the scope's
+lines are low in cycles t+2 to t+5. Trips that arrive while a request is active wait in
+``waiting``. In the last request cycle the lowest waiting scope in the order grid, store,
+decoder store, readout starts, so its lines are low from the cycle after the previous
+recovery's last reset cycle. A trip in the last reset cycle of another recovery finds
+the sequencer idle and starts like any other, with its lines low from t+2 and one cycle
+with all lines high in between.
+
+==========  ==========================  ===============================================
+Cycle       Register or output          Contents
+==========  ==========================  ===============================================
+t           ``events_o.wd_*``           trip of a monitor, from the voted count and the
+                                        inputs of the cycle
+t+1 to t+4  ``u_sequencer``             request of the scope (``active``, ``scope``,
+                                        ``step`` 0 to 3)
+t+2 to t+5  ``recover_no``,             the scope's lines low, one flop per copy, and
+            ``u_sequencer.held``        their triplicated image
+t+2         ``events_o.sefi_recovery``  first reset cycle, counted once
+            or ``i2c_timeout``
+t+2         ``status_o.restoring``      set for a store or grid recovery
+t+2         ``status_o.unsync``         set for a grid recovery
+t+6         ``bz_wd_monitor``           first cycle counted again after the recovery
+==========  ==========================  ===============================================
+
+The training pulse, the slot flag and TAG_UNSYNC are formed in ``u_tag``. A grid recovery
+sets ``unsync`` and ``relock`` and clears the record of both counter resets. In phase 1
+of every slot the slot is flagged when TAG_UNSYNC is set and the crossing-counter reset
+and the period reset have not both been seen after the recovery, counting the pulses of
+``cmd_i`` in that cycle, and TAG_UNSYNC clears with the slot that completes the pair.
+``status_o.tag_unsync`` is that flag in phase 1 and its registered copy in the other
+three phases, so it is valid with ``slot_o.crossing``. ``status_o.train`` is high in the
+first locked cycle after ``relock`` was set, phase 1 of slot 0, and clears ``relock``. A
+hard reset clears all of them.
+
+``u_restoring`` holds for each store the number of round pulses it still owes, 0 to 2,
+and the store is restoring while its count is not 0. While a grid recovery waits or
+runs, the count of each enabled store is set to 2. That recovery resets the word
+select of the parameter banks and loses a write in flight, but the stores keep
+sweeping, so the first pulse after it may end a round that began before it. While the
+store's own recovery waits or runs, the count is raised to at least 1, because the
+sweep restarts from word 0 and its first pulse ends a full round. Outside both, each
+round pulse lowers a count that is not 0 by one. A disabled decoder store keeps its
+count through a grid recovery, and a pulse from it in that time pays nothing either.
+The count is written from cycle t+1, so the state reads 1 from cycle t+2, and a pulse
+in the last reset cycle pays nothing.
+
+A store recovery keeps a count of 2. Lowering it to 1 would also be safe, because the
+first round after the store recovery is full and later than the grid recovery, but
+the rule stays simpler at the cost of one more round in that rare case.
+
+All registers are ``bz_tmr_reg`` and reset by ``rst_ni``. The line flops are
+``g_line[s].g_copy[k].value_q``, reset to 1 by ``rst_ni[k]``.
+
+==============================  ================================================================
+Register                        Contents
+==============================  ================================================================
+``u_record``                    locked, phase, slots since lock (saturated at 9), ``fe_valid_i``
+                                seen in the current and in the previous slot
+``u_verdicts``                  present bits of the last eight verdicts and the framer's
+                                present bit of the last request
+``u_lock.u_count``              LOCK count, in slots
+``g_scrub[i].u_scrub.u_count``  SCRUB count of store i, 0 the encoder's and 1 the decoder's
+``u_readout.u_count``           READOUT count
+``u_i2c.u_count``               I2C count
+``u_sequencer``                 waiting trips, the running recovery (``active``, ``scope``,
+                                ``step``), the I2C recovery (``i2c_active``, ``i2c_step``), the
+                                lines' image ``held`` and the recovery events
+``u_tag``                       TAG_UNSYNC (``unsync``), the resets seen since the recovery,
+                                the slot's flag (``slot_unsync``) and the pending training
+                                pulse (``relock``)
+``u_restoring``                 round pulses each store owes before it stops restoring
+==============================  ================================================================
+
+The bounds are parameters, so that the unit test and the proof can use small ones.
+
+================  ==============================  =======================
+Parameter         Default                         Meaning
+================  ==============================  =======================
+``LockBound``     ``LockBoundSlots`` (64)         LOCK bound in slots
+``ScrubBound``    ``ScrubBoundCycles`` (5,120)    SCRUB bound in cycles
+``ReadoutBound``  ``ReadoutBoundCycles`` (1,024)  READOUT bound in cycles
+``I2cBound``      ``I2cBoundCycles`` (2^21)       I2C bound in cycles
+================  ==============================  =======================
+
+Checks and proofs
+~~~~~~~~~~~~~~~~~
+
+Assertions at the end of ``bz_watchdog`` check that each voted line is low for exactly
+four cycles and moves only at a clock edge, that every line flop equals the vote again
+one cycle after it differs, that a recovery starts only after a trip of an enabled
+monitor and two cycles after it when the sequencer is idle, that no two of the first
+three kinds are low at once, that TAG_UNSYNC is set only by a grid recovery and a
+restoring state only by a recovery of its store or of the grid, and that an owed count
+stays at most 2 and falls only by one at a round pulse outside those recoveries. Each
+``bz_wd_monitor`` checks its trip against a plain count of the steps.
+
+The unit test ``dv/unit/watchdog`` runs the watchdog with bounds of 5 slots and 40, 24
+and 32 cycles against a cycle model of the rules and checks every output in every cycle.
+Its scenarios hold each cause for one cycle less than the bound and for the bound,
+repeat a persisting cause, trip all five monitors in one cycle and one during another
+recovery, clear each enable bit, run TAG_UNSYNC through both command orders and a
+recovery while it is set, and flip single copies of every register and line flop under
+traffic. Further scenarios check the restoring state after a grid recovery with round
+pulses in its last reset cycle and in the cycle after it, with the decoder enabled and
+disabled, a store recovery with one and with two rounds owed, a round pulse of a
+disabled decoder store during a grid recovery, and a flip of every copy and bit of the
+owed counts while both stores restore. ``make formal-watchdog`` proves
+with bounds of 2 slots and 3, 3 and 4 cycles, unbounded by property-directed
+reachability, that each monitor trips exactly when its condition has held for its bound,
+that every recovery holds its lines low for four cycles starting two cycles after its
+trip or after the recovery before it, and that each store's restoring state matches a
+reference of the rounds owed.
+
 Unit ports
 ----------
 
 Every unit has ``clk_i`` and ``rst_ni[2:0]`` and drives ``events_o``
 (``bz_events_t``, zero in unused fields), which ``bz_top`` ORs into the event
-input of ``bz_seu_mgr``.
+input of ``bz_seu_mgr``. A unit with state inside and outside a recovery scope also
+takes the scope's reset on a 3-bit port of its own (`Resets`_).
 
 =====================  =========================================================================
 Module                 Other ports
 =====================  =========================================================================
-``bz_timing``          ``fe_valid_i``, ``fe_first_i``, ``fc_valid_i``, ``fc_data_i``, ``cfg_i``,
-                       ``slot_o``, ``cmd_o``, ``cal_pulse_o``, ``snap_crossing_o``,
-                       ``snap_period_o``
+``bz_timing``          ``grid_rst_ni``, ``fe_valid_i``, ``fe_first_i``, ``fc_valid_i``,
+                       ``fc_data_i``, ``cfg_i``, ``slot_o``, ``cmd_o``, ``cal_pulse_o``,
+                       ``snap_crossing_o``, ``snap_period_o``
 ``bz_encoder``         ``fe_valid_i``, ``fe_first_i``, ``fe_data_i``, ``slot_i``, ``cfg_i``,
-                       ``param_wr_i``, ``param_hit_o``, ``lb_wr_o``, ``lb_meta_wr_o``,
-                       ``trig_req_o``, ``dec_latents_o``, ``dec_act_o``, ``dec_rsp_i``,
-                       ``hist_score_o``
+                       ``wd_i``, ``param_wr_i``, ``param_hit_o``, ``lb_wr_o``,
+                       ``lb_meta_wr_o``, ``trig_req_o``, ``verdict_o``, ``dec_latents_o``,
+                       ``dec_act_o``, ``dec_rsp_i``, ``hist_score_o``
 ``bz_decoder``         ``cfg_i``, ``latents_i``, ``act_i``, ``param_wr_i``, ``param_hit_o``,
                        ``rsp_o``
-``bz_trig_framer``     ``cmd_i``, ``cfg_i``, ``trig_req_i``, ``throttle_i``, ``trig_valid_o``,
-                       ``trig_first_o``, ``trig_data_o``, ``training_o``
+``bz_trig_framer``     ``cmd_i``, ``cfg_i``, ``train_i``, ``trig_req_i``, ``throttle_i``,
+                       ``trig_valid_o``, ``trig_first_o``, ``trig_data_o``, ``training_o``
 ``bz_weight_store``    ``cfg_i``, ``enable_i``, ``ws_req_i``, ``ws_rsp_o``, ``status_o``,
                        ``param_hit_i``, ``param_wr_o``
-``bz_latency_buffer``  ``slot_i``, ``lb_wr_i``, ``lb_meta_wr_i``, ``rd_req_i``, ``rd_rsp_o``
-``bz_readout``         ``slot_i``, ``cmd_i``, ``cfg_i``, ``rd_req_o``, ``rd_rsp_i``,
-                       ``throttle_o``, ``ro_valid_o``, ``ro_ready_i``, ``ro_first_o``,
-                       ``ro_last_o``, ``ro_data_o``
+``bz_latency_buffer``  ``grid_rst_ni``, ``read_rst_ni``, ``slot_i``, ``lb_wr_i``,
+                       ``lb_meta_wr_i``, ``rd_req_i``, ``rd_rsp_o``
+``bz_readout``         ``readout_rst_ni``, ``slot_i``, ``cmd_i``, ``cfg_i``, ``rd_req_o``,
+                       ``rd_rsp_i``, ``throttle_o``, ``held_o``, ``ro_valid_o``, ``ro_ready_i``,
+                       ``ro_first_o``, ``ro_last_o``, ``ro_data_o``
 ``bz_i2c_target``      ``scl_i``, ``sda_i``, ``i2c_addr_i``, ``sda_oe_o``, ``reg_req_o``,
                        ``reg_rsp_i``
 ``bz_regfile``         ``reg_req_i``, ``reg_rsp_o``, ``cfg_o``, ``ws_req_o``, ``ws_rsp_i``,
                        ``ws_status_i``, ``dec_ws_req_o``, ``dec_ws_rsp_i``,
-                       ``dec_ws_status_i``, ``locked_i``, ``throttle_i``, ``training_i``,
-                       ``snap_crossing_i``, ``snap_period_i``, ``counters_i``, ``sticky_i``,
-                       ``clear_counters_o``, ``sticky_clear_o``, ``hist_req_o``,
-                       ``hist_rsp_i``
+                       ``dec_ws_status_i``, ``wd_status_i``, ``locked_i``, ``throttle_i``,
+                       ``training_i``, ``snap_crossing_i``, ``snap_period_i``,
+                       ``counters_i``, ``sticky_i``, ``clear_counters_o``,
+                       ``sticky_clear_o``, ``hist_req_o``, ``hist_rsp_i``
 ``bz_seu_mgr``         ``events_i``, ``clear_counters_i``, ``sticky_clear_i``, ``counters_o``,
                        ``sticky_o``
 ``bz_score_hist``      ``slot_i``, ``cmd_i``, ``cfg_i``, ``score_i``, ``dec_rsp_i``, ``trig_req_i``,
                        ``hist_req_i``, ``hist_rsp_o``
+``bz_watchdog``        ``cfg_i``, ``fe_valid_i``, ``fe_first_i``, ``slot_i``, ``cmd_i``,
+                       ``trig_first_i``, ``trig_req_i``, ``verdict_i``, ``store_status_i``
+                       (``bz_ws_status_t [NumStores-1:0]``, 0 the encoder's store),
+                       ``held_i``, ``ro_valid_i``, ``sda_oe_i``, ``recover_no``
+                       (``logic [NumScopes-1:0][2:0]``, indexed by ``scope_e``),
+                       ``status_o`` (``bz_wd_status_t``)
 =====================  =========================================================================
 
 ``counters_o`` is ``logic [NumCounters-1:0][CounterWidth-1:0]`` and ``sticky_o``
@@ -850,6 +1163,18 @@ Net                Type                  From, to
 ``dec_ws_status``  ``bz_ws_status_t``    ``u_dec_store`` to ``u_regfile``
 =================  ====================  ==========================================
 
+The watchdog's nets in ``bz_top`` are these.
+
+=============  ==============================  =============================================
+Net            Type                            From, to
+=============  ==============================  =============================================
+``verdict``    ``bz_verdict_t``                ``u_encoder`` to ``u_watchdog``
+``held``       ``logic``                       ``u_readout`` to ``u_watchdog``
+``recover_n``  ``logic [NumScopes-1:0][2:0]``  ``u_watchdog`` to the scope resets
+``wd_status``  ``bz_wd_status_t``              ``u_watchdog`` to ``u_encoder``, ``u_framer``
+                                               (``train``) and ``u_regfile``
+=============  ==============================  =============================================
+
 The register file sends a load or readback to one store only, with the address
 within that store (PARAM_ADDR less 4,096 for the decoder's). It keeps a count of the
 readbacks outstanding at each store and the store of the newest one, and takes a
@@ -858,6 +1183,33 @@ its own readbacks in order, so an older answer never overwrites a newer one, whi
 store answers first. The run state is entered with the mode that the same cycle's
 write leaves, so that an ANOMALY_MODE write in the cycle that the stores go idle still
 waits for DEC_SWEPT.
+
+A request to a store stays on ``ws_req_o`` or ``dec_ws_req_o`` until that store's
+``ready`` is high. While it waits, a further load to the same store is refused and
+counted in REFUSED_WRITES with PARAM_ADDR unchanged, and a readback from it is not made
+and clears PARAM_STATUS bit 1. A store is held off for longer than an I2C byte only by a
+fault, so neither happens in normal operation. While a store's bit of
+``wd_status_i.restoring`` is set and that store is idle with no answer on its port, it
+owes no answer, so its count of outstanding readbacks is set to one for a readback still
+waiting on the port and to zero otherwise. A readback lost to the recovery therefore
+never blocks a later answer. The run request is also held while the encoder's store, or
+the decoder's store with the decoder enabled, is restoring. A store that starts
+restoring in the run state leaves the run state in force.
+
+WATCHDOG is the field ``watchdog`` of ``u_cfg``, a setting like the others, and bits
+6:5 are read from ``wd_status_i`` (``unsync`` and the OR of ``restoring``). STICKY2
+holds flags 23:16 and STICKY3 flags 25:24, and counters 25 and 26 are read from
+``RegWdCounterBase``. ``bz_seu_mgr`` counts ``sefi_recovery`` and ``i2c_timeout`` and
+sets WD_I2C from ``i2c_timeout``, in the first reset cycle of the I2C recovery, and the
+four other watchdog flags from the trip events.
+
+The I2C target is reset by ``i2c_rst_n`` alone, which the I2C recovery lowers for four
+cycles. The reset clears its state machine, synchronizers and filters, so SDA is
+released and the transfer in progress ends. The target passes a written byte to the
+register file at the falling SCL edge after its eighth bit, ahead of its acknowledge,
+so a byte is written whole or not at all. The staging byte and the snapshot are in the
+register file and keep their values, so the low byte of a wide register written before
+the reset is still staged. After the reset the target waits for a START.
 
 SHAPE is the field ``shape`` of ``u_cfg`` and is written like the other wide settings,
 from the staged low byte and the high byte. Bits 14:0 are kept and bit 15 is dropped.
@@ -974,3 +1326,29 @@ Name                                                Contents
 ``u_hist.update_code_q``                            codeword read, loaded at the end of cycle
                                                     31 and held in cycle 32
 ==================================================  ==========================================
+
+The watchdog's tests deposit faults that single upsets cannot cause, two copies at a
+time, and upsets of single copies, through these names. Each is a ``bz_tmr_reg`` with
+its copies at ``g_copy[k].value_q`` unless named otherwise.
+
+===============================================  ================================================
+Name                                             Contents
+===============================================  ================================================
+``u_watchdog.<register>.g_copy[k].value_q``      copy k of a watchdog register of the table in
+                                                 `Watchdog`_, for example ``u_sequencer`` or
+                                                 ``g_scrub[1].u_scrub.u_count``
+``u_watchdog.g_line[s].g_copy[k].value_q``       line flop k of scope s (``scope_e``), 1 while no
+                                                 recovery is requested
+``u_timing.u_grid``                              the timing unit's lock and phase, the phase in
+                                                 bits 1:0 and ``locked`` in bit 2
+``u_encoder.u_records``                          the side-band, entry i (1 to 8) in bits 11i-1
+                                                 down to 11i-11 as {``exists``, ``present``,
+                                                 ``tag``, ``suspect``}, so its present bit is
+                                                 bit 11i-2
+``<store>.u_sweep.u_pointer``, ``u_budget``      sweep address and spent budget of ``u_store`` or
+                                                 ``u_dec_store``
+``u_readout.u_serializer.u_serial``, ``u_link``  serializer state and link word control
+``u_readout.u_derand.u_copy``                    derandomizer copy sequencer
+``u_i2c.u_state``                                I2C target state, ``target_state_t``, with the
+                                                 driven SDA in ``sda_oe``
+===============================================  ================================================

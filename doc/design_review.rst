@@ -336,7 +336,7 @@ specification. A score reaching its bin, a swap with an update in flight, swaps 
 consecutive slots, a snapshot and a host swap together, reads straddling a swap,
 suspect frames, the decoder disabled, saturation, upsets and the budgets (1,980 bits,
 about one second to saturation, 1.2 ms per read at 1 Mbit/s) were worked through and
-held. A fifth finding, H5, concerns the watchdog's recoveries and is taken up with
+held. The fifth finding, H5, concerns the watchdog's recoveries and was closed with
 that feature.
 
 .. list-table::
@@ -390,3 +390,84 @@ that feature.
        registers that hold a present frame's bin.
      - ``top-hist_parity_upset`` (a parity upset in each bin register, PARITY_HITS and
        the trigger frame unchanged), ``unit-hist``
+   * - H5
+     - HIST_SEQ has wrapped to 0, the host reads it and half the bins, and a recovery
+       clears both banks. The rest read 0, HIST_SEQ reads 0 again, and the host keeps a
+       mixed histogram.
+     - low
+     - No recovery resets the histogram, whose counters, marks and HIST_SEQ keep their
+       values.
+     - ``top-wd_grid_inflight`` (a grid recovery during a histogram read, every value
+       equal to the model)
+
+Findings of the watchdog review
+-------------------------------
+
+The watchdog plan was reviewed with the requirements and the whole plan. Normal
+operation was worked against each bound (the 5,120-cycle scrub bound against the proved
+2,560, long readout stalls, loads, decoder enable, link resets, format changes and
+framing bursts under 64 slots), together with the SEFIs that each monitor must catch
+and what a recovery does to everything in flight. No false trip was found. Five faults
+were found in what a SEFI or a recovery does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - The receiver raises ``ro_ready_i`` only after it sees valid. The serializer
+       sticks idle with entries held, valid stays low, ready never stays high for 1,024
+       cycles, and the monitor never trips while throttle stays high for good.
+     - high
+     - READOUT counts cycles in which the accept controller holds an entry and
+       ``ro_valid_o`` is low. A stall with valid high never counts.
+     - ``top-wd_readout`` (serializer and derandomizer stuck, with a receiver holding
+       ready high and one raising it only after valid), ``unit-watchdog``
+   * - W2
+     - SCRUB trips in the run state at crossing 1,000 and a block-wide recovery resets
+       the timing unit. The first slot after relock gets tag 0, and every frame and
+       record carries a wrong tag until the next crossing-counter reset, none flagged.
+     - high
+     - Recoveries are scoped, so store and readout recoveries never touch the timing
+       unit. After a grid recovery TAG_UNSYNC makes every trigger frame suspect and
+       flags every data record until a crossing-counter reset and a period reset have
+       both acted.
+     - ``top-wd_frame`` (suspect frames and flagged records until both resets, in both
+       orders), ``top-wd_scrub`` and ``top-wd_readout`` (no trigger frame changes)
+   * - W3
+     - In the configuration state the host reloads word X, whose priority scrub is
+       queued, and a recovery clears the queue. RUN starts at once and frames read the
+       old X with good parity for up to 2,560 cycles. A load made during the reset
+       cycles is dropped.
+     - high
+     - A store recovery sets a restoring state that clears after a full round, run
+       entry waits while an enabled store is restoring, the working parameter words are
+       never reset by a recovery, and a load is a request held until the store takes it.
+     - ``top-wd_store_load`` (a store recovery during a load followed at once by a run
+       request), ``unit-slowctrl``, ``unit-store``
+   * - W4
+     - The watchdog is not excluded from the recovery, so its registered request
+       asserts the line and clears itself within the cycle, and every unit gets a runt
+       pulse that releases off the clock edge.
+     - high
+     - The watchdog is reset by ``rst_ni`` only and clears its monitors synchronously
+       after a recovery. Each recovery line is low for exactly four cycles and
+       releases on an edge.
+     - the line assertions of ``bz_watchdog`` in every recovery test,
+       ``formal-watchdog``, ``unit-watchdog``
+   * - W5
+     - The readout link is stalled with all eight entries held and 500 drops on the
+       youngest when a recovery resets the readout. Nothing counts the lost records,
+       the event number may restart, and the data-acquisition side cannot reconcile its
+       accepts with the stream.
+     - medium
+     - The readout keeps the event number and the count of records owed outside the
+       recovery, and a readout recovery adds the count to LOST_RECORDS. A grid
+       recovery leaves the readout running.
+     - ``top-wd_readout_full`` (all entries held with drops counted, LOST_RECORDS and
+       the event-number gap), ``unit-readout``

@@ -878,14 +878,14 @@ The frozen bank is read as 33 registers of four bytes, HIST_BIN0 to HIST_BIN31 a
 byte latches the whole word into the read snapshot, from which the other three bytes
 are read, like the wide registers (`I2C`_).
 
-====  ===============================================================================
-Bits  Contents
-====  ===============================================================================
-23:0  the count, corrected when a single bit of the word is in error
-30:24 0
-31    uncorrectable: the word is marked or its check bits show a double error. Bits
-      23:0 then hold the word's data bits as stored.
-====  ===============================================================================
+=====  ==============================================================================
+Bits   Contents
+=====  ==============================================================================
+23:0   the count, corrected when a single bit of the word is in error
+30:24  0
+31     uncorrectable: the word is marked or its check bits show a double error. Bits
+       23:0 then hold the word's data bits as stored.
+=====  ==============================================================================
 
 A read has no side effect. It writes nothing back and counts nothing, so a word with
 one upset bit reads correctly every time, and a word with two reads as uncorrectable
@@ -959,7 +959,9 @@ frame at the ports (`Lock`_) but whose request reached the trigger framer marked
 slot without a frame. A training frame in place of a data frame is not an idle frame.
 
 LOCK counts consecutive slots. A slot that carries a frame, or in which ``fe_valid_i``
-stays low in all four cycles, clears the count.
+stays low in all four cycles, clears the count. Slot 0 counts like any other, also when
+its only front-end word is the lock word. A slot is judged in phase 1 of the next slot,
+so LOCK trips in phase 1 of the slot after the 64th.
 
 The encoder's store is always enabled. The decoder's store is enabled while the
 decoder is enabled (`Decoder enable`_). A round of a store's sweep takes at most
@@ -980,8 +982,8 @@ requested has ended. FRAME and LOCK count only after the watchdog's lock, so aft
 grid recovery they start again from the next lock. A condition that persists trips
 again each time its bound is reached after a recovery.
 
-WATCHDOG
-~~~~~~~~
+Watchdog register
+~~~~~~~~~~~~~~~~~
 
 WATCHDOG at 0x6E holds one enable bit per monitor in bits 4:0. It is a setting,
 written only in the configuration state, and its reset value 0x1F enables all five,
@@ -998,8 +1000,8 @@ Bit  Name        Function
 4    I2C         I2C monitor enabled
 5    TAG_UNSYNC  read only, the crossing and period numbers are not synchronized
                  since a grid recovery (`Grid recovery`_)
-6    RESTORING   read only, a store is restoring after a store recovery
-                 (`Store recovery`_)
+6    RESTORING   read only, a store is restoring after a store or grid
+                 recovery (`Store recovery`_)
 7    0
 ===  ==========  ===========================================================
 
@@ -1012,10 +1014,13 @@ Recoveries
 A trip in cycle t is the cycle in which the condition has held for the bound. The
 units of the scope are then held in reset in cycles t+2 to t+5, exactly four cycles,
 and leave reset at the clock edge that ends cycle t+5. The recoveries of the first
-three kinds (grid, store and readout) run one at a time. A trip that arrives while one
-of them is pending or running waits, and waiting trips start in the order grid,
-encoder store, decoder store, readout, each in the cycle after the previous recovery
-ends. The I2C recovery runs on its own.
+three kinds (grid, store and readout) run one at a time. When another of them holds
+its units in reset in cycle t+2 or is itself waiting, the trip waits, and waiting
+trips start in the order grid, encoder store, decoder store, readout, each in the
+cycle after the last reset cycle of the recovery before it. FRAME and LOCK request the
+same recovery, so a trip of either clears both counts until the grid recovery has
+ended. TAG_UNSYNC and RESTORING are set from cycle t+2, also while the recovery waits.
+The I2C recovery runs on its own.
 
 =========  ======================================================  ====================
 Recovery   Units reset                                             Counted in
@@ -1030,8 +1035,9 @@ readout    accept controller, derandomizer, serializer and the     SEFI_RECOVERI
 I2C        the I2C target                                          I2C_TIMEOUTS
 =========  ======================================================  ====================
 
-A recovery is counted in its first reset cycle. The sticky flag of the monitor is set
-in the cycle of the trip (`Sticky flags`_). No recovery touches the register file
+A recovery is counted in its first reset cycle. The sticky flag of FRAME, LOCK, SCRUB
+or READOUT is set in the cycle of the trip, and WD_I2C with the I2C_TIMEOUTS count in
+the first reset cycle (`Sticky flags`_). No recovery touches the register file
 (settings, the run or configuration state, the staging byte and the snapshot), the
 event counters and sticky flags, the score histogram, the golden SRAMs, the working
 parameter words or the watchdog itself, which only a hard reset resets. The datapath
@@ -1044,7 +1050,13 @@ Grid recovery
 While the grid is in reset no slot exists. ``trig_valid_o`` and ``cal_pulse_o`` are
 low, a trigger frame being sent is cut off, and fast commands are counted in
 FC_PRELOCK and discarded, as before a lock. Frames in flight are lost: they are not
-sent, not written to the latency buffer and not counted in the histogram.
+sent, not written to the latency buffer and not counted in the histogram. A data
+frame is counted in SUSPECT_FRAMES when its request reaches the framer in cycle 30,
+two cycles before its word 0, so the frame being sent and the next one can be counted
+although the recovery cuts them off. A byte received before the reset is discarded
+when the slot it acts at has not reached phase 1 by then. Its FC_CORRECTED, FC_UNCORRECTABLE or FC_UNASSIGNED event is counted only when
+phase 0 of that slot came before the reset, and a discarded accept or link reset is
+counted in neither ACCEPTS nor LINK_RESETS.
 
 After the reset the grid locks to the first cycle with ``fe_valid_i`` and
 ``fe_first_i`` both high, as after a hard reset. Slots are numbered from 0 again, with
@@ -1062,6 +1074,14 @@ reset acts carries synchronized numbers and is not flagged, and TAG_UNSYNC clear
 that slot. A grid recovery while TAG_UNSYNC is set starts the wait for both resets
 again. A hard reset clears TAG_UNSYNC.
 
+A parameter write in flight to a working word is lost with the encoder's and
+decoder's control. The stores are not reset and their sweeps go on where they were, so
+the first round that a store completes after the recovery may have started before the
+lost write. A grid recovery therefore puts each enabled store in the restoring state
+with two rounds owed (`Store recovery`_). The count of the decoder's store is left as
+it was while the decoder is disabled, because the store then writes no working word
+and enabling the decoder starts a new round (`Decoder enable`_).
+
 The readout keeps running. Records held in the derandomizer are sent, and a copy from
 the latency buffer that the recovery cuts off completes its entry as a no-data record
 with the entry's own event number. An accept acting at slot s after the relock, with
@@ -1077,45 +1097,70 @@ scrubs and write-backs are lost, and their words are found again by parity at us
 by the sweep within one round. The golden SRAM and the working copy keep their
 contents, and the trigger path runs on in either state.
 
-The recovery sets the store's restoring state, which is cleared when its sweep
-completes a full round. The run state is entered only when no enabled store is
-restoring, in addition to the rules of `States`_, so a load whose priority scrub was
-lost in the configuration state reaches the working copy before any frame reads it.
-STATUS bit 2 shows the run request pending meanwhile. A store that is restoring while
-the run state is in force leaves it in force.
+The recovery puts the store in the restoring state, which counts the rounds that its
+sweep still owes. The sweep restarts from word 0, so its first completed round is
+full, and a store recovery raises the count to one unless it is already higher. A grid
+recovery sets it to two (`Grid recovery`_). Every round that the store completes
+lowers the count by one down to zero, except a round that ends between the trip of a
+recovery of that store or of the grid and the last reset cycle of that recovery, which
+lowers nothing. The store is restoring while its count is not zero, and WATCHDOG bit 6
+is set while either store is restoring. The run state is entered only when no enabled
+store is restoring, in addition to the rules of `States`_, so a load whose priority
+scrub was lost in the configuration state reaches the working copy before any frame
+reads it. STATUS bit 2 shows the run request pending meanwhile. A store that is
+restoring while the run state is in force leaves it in force.
 
 The register file passes a load or readback to a store as a request that is held
 until the store takes it. A load that meets a store recovery waits and is written
 after it, and a load never meets the recovery after it has been taken, because the
-store writes the golden SRAM in the cycle in which it takes the load. A readback taken
-before the recovery whose data has not returned gets none. PARAM_STATUS bit 1 then
-stays clear until the next readback completes.
+store moves the load into its SRAM port register in the cycle in which it takes it,
+and that register, which no recovery resets, writes the golden SRAM at the next clock
+edge. A readback taken before the recovery whose data has not returned gets none.
+PARAM_STATUS bit 1 then stays clear until the next readback completes. While a store
+has not taken the previous request, a further load to it is refused (REFUSED_WRITES
+counts it and PARAM_ADDR stays), and a readback from it is not made and clears
+PARAM_STATUS bit 1. Either happens only when a fault holds a store off for longer
+than an I2C byte.
+
+A store recovery also clears the store's bad-address log (BAD_ADDR or DEC_BAD_ADDR).
+A recovery of the decoder's store clears DEC_SWEPT, which rises again in the cycle
+after the store's first completed round.
 
 Readout recovery
 ~~~~~~~~~~~~~~~~
 
-A readout recovery loses the records that the readout owes: the records of entries in
-use, their drop counts, and the records of accepts that act during the four reset
-cycles. The readout keeps, outside the recovery, the event number and the count of
-records owed, which is the number of accepts that took an entry or counted a drop on
-one, less the number of records whose trailer has been transferred. When the reset
-ends, LOST_RECORDS grows by the count of records owed, one per cycle from the cycle
-after the reset on, and each of these events also sets the LOST flag. Accepts keep
-their event numbers, so the first record after a recovery shows the gap.
+A readout recovery loses every record that the readout owes: the records of the entries
+in use with the empty records of their drops, the record being sent with the empty
+records still due after it, and the records of accepts that act during the four reset
+cycles. The event number and the count of records owed are kept outside the recovery.
+The count is the number of accepts that took an entry or counted a drop on one, less
+the number of records whose trailer has been transferred. Accepts keep their event
+numbers, so the first record after a recovery shows the gap, and every accept is
+counted in ACCEPTS as usual.
 
-``ro_valid_o`` is low during the reset cycles. A record being sent is cut off without
-its trailer, and the next record starts with ``ro_first_o``, so the receiver
-resynchronizes on the next header. The rule that ``ro_valid_o`` stays high with the
-same word until it is transferred does not hold across a readout recovery, as across
-a hard reset. Throttle is low while no entry is in use. A grid recovery never resets
-the readout.
+When the reset ends, the count of records owed is counted in LOST_RECORDS, one event
+per cycle from the first cycle after the last reset cycle, and each event also sets
+the LOST flag. A drop beyond the per-entry count in these cycles is counted after them.
+LOST_RECORDS saturates at 65,535 like every event counter, which a recovery can reach
+when long runs of drops were counted.
+
+``ro_valid_o`` is low during the reset cycles, also when a word was waiting for
+``ro_ready_i``. A record being sent is cut off without its trailer, and the next word
+with ``ro_valid_o`` high after the reset is a header with ``ro_first_o``, so the
+receiver resynchronizes on it and discards the partial record. The rule that
+``ro_valid_o`` stays high with the same word until it is transferred does not hold
+across a readout recovery, as across a hard reset. No entry is in use from the first
+reset cycle until an accept takes one after the reset, so throttle is low meanwhile.
+A grid recovery never resets the readout.
 
 I2C recovery
 ~~~~~~~~~~~~
 
 An I2C recovery resets the target's state machine, synchronizers and filter, so SDA is
 released. The transfer in progress is lost. Bytes already written stay written, and a
-staged low byte stays staged. The target answers the next START.
+staged low byte stays staged. A data byte is written at the falling SCL edge that
+ends its eighth bit, so a byte whose acknowledge the reset cuts off is written, and a byte cut off
+earlier is not. The target answers the next START.
 
 Slow control
 ------------
@@ -1171,77 +1216,77 @@ run state is refused like any setting and sets REFUSED alone, whatever its value
 A SHAPE value with bits 15:11 all set, which earlier register maps took with those
 bits ignored, is now refused for its LATENT_BITS of 7.
 
-=======  ===============  ======  =======  ==============================================
-Address  Name             Access  Reset    Contents
-=======  ===============  ======  =======  ==============================================
-0x00     ID               RO      0xB2     block identifier
-0x01     VERSION          RO      0x07     register map version
-0x02     CTRL             RW      0x00     bit 0 RUN (request the run state when 1,
-                                           return to configuration when 0); bit 1
-                                           CLEAR, write 1 to clear all event counters,
-                                           reads 0
-0x03     STATUS           RO      0x00     bit 0 locked, bit 1 run state, bit 2 run
-                                           request pending, bit 3 throttle, bit 4
-                                           trigger training, bit 5 weight store busy
-                                           (a load, readback or priority scrub waiting
-                                           or in flight in either store), bit 6
-                                           decoder enabled, bit 7 DEC_SWEPT (see
-                                           `Decoder enable`_)
-0x04     STICKY0          W1C     0x00     sticky flags 7:0
-0x05     STICKY1          W1C     0x00     sticky flags 15:8
-0x06     ANOMALY_MODE     RW      0x00     bits 1:0 mode of anomaly bit 0, bits 3:2
-                                           mode of anomaly bit 1
-0x07     STICKY2          W1C     0x00     sticky flags 23:16
-0x08     LATENCY          RW      64       accept latency L in slots
-0x09     ACT_SHIFT        RW      8        bits 4:0
-0x0A     CONV_SHIFT       RW      8        bits 4:0
-0x0B     DENSE_SHIFT      RW      10       bits 4:0
-0x0C     ESUM_SHIFT       RW      12       bits 3:0
-0x0D     ALIGN_LEN        RW      4        alignment frames per training
-0x0E     PRBS_LEN         RW      16       16 bits, PRBS frames per training
-0x10     PERIOD_LEN       RW      0xFFF    12 bits, last crossing number of a period
-0x12     DEC_DENSE_SHIFT  RW      6        bits 4:0
-0x13     DEC_CONV_SHIFT   RW      8        bits 4:0
-0x14     PARAM_ADDR       RW      0        13 bits, parameter address, bit 12
-                                           selects the decoder's store
-0x16     PARAM_DATA       RW      0        16 bits, load on write, readback on read
-0x18     PARAM_STATUS     RO      0x00     bit 0 last readback uncorrectable, bit 1
-                                           readback register valid
-0x1A     BAD_ADDR         RO      0        bits 11:0 last uncorrectable golden
-                                           address, bit 15 valid
-0x1C     SNAP_CROSSING    RO      0        12 bits, crossing number at the snapshot
-0x1E     SNAP_PERIOD      RO      0        16 bits, period number at the snapshot
-0x20     counters         RO      0        counters 0 to 21 of 16 bits, counter i
-                                           at 0x20+2i
-0x50     DEC_BAD_ADDR     RO      0        bits 12:0 last uncorrectable golden
-                                           decoder address (4,096 to 6,348), bit 15
-                                           valid
-0x52     SHAPE            RW      0x07FF   15 bits, layer shape and trigger format
-                                           (see `Layer shape`_)
-0x54     DEAD_MASK0 to    RW      0x00     one register per grid row k at 0x54+k, bit j
-         DEAD_MASK7                        masks column j (see `Dead-channel mask`_)
-0x5C     counters         RO      0        counters 22 to 24 of 16 bits, counter i
-                                           at 0x5C+2(i-22)
-0x62     HIST_SETUP       RW      0x40     bit 0 HIST_SOURCE, bits 5:1 HIST_SHIFT, bit
-                                           6 HIST_SNAPSHOT (see `Setting and bins`_)
-0x63     HIST_CTRL        WO      0x00     bit 0 SWAP, write 1 to swap the histogram
-                                           banks at the next slot boundary, reads 0
-0x64     HIST_LAST_SETUP  RO      0x00     setting with which the frozen bank counted
-0x65     STICKY3          W1C     0x00     sticky flags 25:24 in bits 1:0
-0x66     HIST_LAST_CROSS  RO      0        12 bits, crossing number of the last swap's
-                                           slot (HIST_LAST_CROSSING)
-0x68     HIST_LAST_PERIOD RO      0        16 bits, period number of the last swap's
-                                           slot
-0x6A     counters         RO      0        counters 25 and 26 of 16 bits, counter i
-                                           at 0x6A+2(i-25)
-0x6E     WATCHDOG         RW      0x1F     bits 4:0 monitor enables, bit 5
-                                           TAG_UNSYNC, bit 6 RESTORING, bits 6:5 read
-                                           only (see `WATCHDOG`_)
-0x6F     HIST_SEQ         RO      0x00     number of swaps since reset, modulo 256
-0x70     HIST_BIN0 to     RO      0        32 bits each, bin i of the frozen bank at
-         HIST_BIN31                        0x70+4i (see `Reading the histogram`_)
-0xF0     HIST_EXCLUDED    RO      0        32 bits, EXCLUDED of the frozen bank
-=======  ===============  ======  =======  ==============================================
+=======  ================  ======  =======  ==============================================
+Address  Name              Access  Reset    Contents
+=======  ================  ======  =======  ==============================================
+0x00     ID                RO      0xB2     block identifier
+0x01     VERSION           RO      0x07     register map version
+0x02     CTRL              RW      0x00     bit 0 RUN (request the run state when 1,
+                                            return to configuration when 0); bit 1
+                                            CLEAR, write 1 to clear all event counters,
+                                            reads 0
+0x03     STATUS            RO      0x00     bit 0 locked, bit 1 run state, bit 2 run
+                                            request pending, bit 3 throttle, bit 4
+                                            trigger training, bit 5 weight store busy
+                                            (a load, readback or priority scrub waiting
+                                            or in flight in either store), bit 6
+                                            decoder enabled, bit 7 DEC_SWEPT (see
+                                            `Decoder enable`_)
+0x04     STICKY0           W1C     0x00     sticky flags 7:0
+0x05     STICKY1           W1C     0x00     sticky flags 15:8
+0x06     ANOMALY_MODE      RW      0x00     bits 1:0 mode of anomaly bit 0, bits 3:2
+                                            mode of anomaly bit 1
+0x07     STICKY2           W1C     0x00     sticky flags 23:16
+0x08     LATENCY           RW      64       accept latency L in slots
+0x09     ACT_SHIFT         RW      8        bits 4:0
+0x0A     CONV_SHIFT        RW      8        bits 4:0
+0x0B     DENSE_SHIFT       RW      10       bits 4:0
+0x0C     ESUM_SHIFT        RW      12       bits 3:0
+0x0D     ALIGN_LEN         RW      4        alignment frames per training
+0x0E     PRBS_LEN          RW      16       16 bits, PRBS frames per training
+0x10     PERIOD_LEN        RW      0xFFF    12 bits, last crossing number of a period
+0x12     DEC_DENSE_SHIFT   RW      6        bits 4:0
+0x13     DEC_CONV_SHIFT    RW      8        bits 4:0
+0x14     PARAM_ADDR        RW      0        13 bits, parameter address, bit 12
+                                            selects the decoder's store
+0x16     PARAM_DATA        RW      0        16 bits, load on write, readback on read
+0x18     PARAM_STATUS      RO      0x00     bit 0 last readback uncorrectable, bit 1
+                                            readback register valid
+0x1A     BAD_ADDR          RO      0        bits 11:0 last uncorrectable golden
+                                            address, bit 15 valid
+0x1C     SNAP_CROSSING     RO      0        12 bits, crossing number at the snapshot
+0x1E     SNAP_PERIOD       RO      0        16 bits, period number at the snapshot
+0x20     counters          RO      0        counters 0 to 21 of 16 bits, counter i
+                                            at 0x20+2i
+0x50     DEC_BAD_ADDR      RO      0        bits 12:0 last uncorrectable golden
+                                            decoder address (4,096 to 6,348), bit 15
+                                            valid
+0x52     SHAPE             RW      0x07FF   15 bits, layer shape and trigger format
+                                            (see `Layer shape`_)
+0x54     DEAD_MASK0 to     RW      0x00     one register per grid row k at 0x54+k, bit j
+         DEAD_MASK7                         masks column j (see `Dead-channel mask`_)
+0x5C     counters          RO      0        counters 22 to 24 of 16 bits, counter i
+                                            at 0x5C+2(i-22)
+0x62     HIST_SETUP        RW      0x40     bit 0 HIST_SOURCE, bits 5:1 HIST_SHIFT, bit
+                                            6 HIST_SNAPSHOT (see `Setting and bins`_)
+0x63     HIST_CTRL         WO      0x00     bit 0 SWAP, write 1 to swap the histogram
+                                            banks at the next slot boundary, reads 0
+0x64     HIST_LAST_SETUP   RO      0x00     setting with which the frozen bank counted
+0x65     STICKY3           W1C     0x00     sticky flags 25:24 in bits 1:0
+0x66     HIST_LAST_CROSS   RO      0        12 bits, crossing number of the last swap's
+                                            slot (HIST_LAST_CROSSING)
+0x68     HIST_LAST_PERIOD  RO      0        16 bits, period number of the last swap's
+                                            slot
+0x6A     counters          RO      0        counters 25 and 26 of 16 bits, counter i
+                                            at 0x6A+2(i-25)
+0x6E     WATCHDOG          RW      0x1F     bits 4:0 monitor enables, bit 5
+                                            TAG_UNSYNC, bit 6 RESTORING, bits 6:5 read
+                                            only (see `Watchdog register`_)
+0x6F     HIST_SEQ          RO      0x00     number of swaps since reset, modulo 256
+0x70     HIST_BIN0 to      RO      0        32 bits each, bin i of the frozen bank at
+         HIST_BIN31                         0x70+4i (see `Reading the histogram`_)
+0xF0     HIST_EXCLUDED     RO      0        32 bits, EXCLUDED of the frozen bank
+=======  ================  ======  =======  ==============================================
 
 Fields not listed read as 0. Writes of read-only registers are ignored and not
 counted.
@@ -1308,7 +1353,8 @@ Index  Counter                 Counts
 12     FRAMING_ERRORS          slots without a frame after lock
 13     REFUSED_WRITES          refused loads and register writes
 14     DROPPED_ACCEPTS         accepts dropped with a full derandomizer
-15     LOST_RECORDS            drops beyond the per-entry count
+15     LOST_RECORDS            drops beyond the per-entry count, records owed at a
+                               readout recovery
 16     LINK_RESETS             link-reset commands acted on
 17     TRAINING_FRAMES         trigger frames replaced by training frames
 18     ACCEPTS                 accepts acted on
@@ -1476,7 +1522,7 @@ ANOMALY_MODE write and a run request             the request waits for DEC_SWEPT
 SHAPE write and a frame in flight                the frame keeps the format that SHAPE held in
                                                  cycle 29 of its slot for all four words, and
                                                  is suspect
-histogram swap and an update in flight          the update writes the bank it read, which
+histogram swap and an update in flight           the update writes the bank it read, which
                                                  is now frozen, by phase 3 of the swap's slot
 snapshot swap, host swap and a setting change    one swap, HIST_SEQ increments once
 before one slot boundary

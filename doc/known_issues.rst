@@ -15,11 +15,12 @@ Targets and sign-off
      - Figure and state
    * - Timing of the whole design not shown after placement
      - ``make pnr`` routes single blocks and slices with positive setup and hold slack
-       at both corners. The full design, 1,135,960 cells of which 21 are SRAM macros
+       at both corners. The full design, 1,139,339 cells of which 21 are SRAM macros
        (``make synth``), has not been placed, so the wires between units and between
-       the 16 dense slices are timed only without wires by ``make synth`` (+4.37 ns
-       setup before placement, in a capture lane's merged stage, and -0.61 ns hold
-       before the clock tree). The histogram's host read runs from the register file's
+       the 16 dense slices are timed only without wires by ``make synth`` (+4.70 ns
+       setup before placement, in a capture lane, and -0.61 ns hold before the clock
+       tree). The recovery lines run from the watchdog to every unit of their scope and
+       are timed the same way. The histogram's host read runs from the register file's
        bus address through the frozen-word select back into the register file in one
        cycle. ``make pnr PNR_BLOCK=bz_score_hist`` budgets the word input as a register
        output and leaves +0.27 ns on that path at the slow corner, and the register
@@ -43,7 +44,7 @@ Targets and sign-off
        revision has no slew or capacitance violation, but drivers remain over the
        platform's fanout limit of 8: 1 in the latency buffer, 1 in the capture lane, 33
        in the mask stage, 64 in the convolution's filter unit, 127 in the dense latent,
-       42 in the framer, 163 in the histogram,
+       42 in the framer, 163 in the histogram, 20 in the watchdog,
        105 in the scorer, 45 in the transposed-convolution filter, 183 in the
        activation delay, 37 in the error stage and 287 in the decoder's dense group.
        The worst hold slack at the fast corner is positive everywhere but at or below
@@ -65,25 +66,30 @@ Targets and sign-off
        frames. Two Icarus builds of the netlist at once ran out of the machine's
        memory, so they must run one at a time.
    * - Top-level tests on seeds 2 to 6 not run on this revision
-     - ``make seeds SEEDS="2 3 4 5 6"`` was not run on this revision. The histogram's
-       upset and saturation tests passed on seeds 1 to 4 in their own runs before
-       integration, and ``unit-hist`` on seeds 1 to 12. The previous revision ran 89
-       of its 330 seed runs, all passed.
+     - ``make seeds SEEDS="2 3 4 5 6"`` was not run on this revision. On seed 2, 41 of
+       the shorter tests passed on a build of this revision's design with an earlier
+       state of the testbench, each with SEFI_RECOVERIES and I2C_TIMEOUTS at 0. No
+       watchdog test, and nothing on seeds 3 to 6, has run. ``unit-watchdog`` and
+       ``unit-readout`` passed on seeds 1 to 5 and ``unit-slowctrl`` on seeds 1 to 3.
    * - Long campaign not run on this revision
-     - ``make campaign-long`` has not been run on this revision, so the four-seed
-       figure of the README is of the dead-channel mask revision, no long campaign has
-       run on the half link, and the campaign's histogram frame-sum check has run only
-       on the CI seed (``top-campaign``).
+     - ``make campaign-long`` has not been run on this revision or the histogram's, so
+       the four-seed figure of the README is of the dead-channel mask revision, no long
+       campaign has run on the half link, and no false trip of the watchdog has been
+       looked for beyond the CI seed of ``top-campaign`` and the other top-level tests.
    * - ``make ci`` run time
      - ``.ci/run`` passed all 175 targets of this revision in 47 minutes on an 8-core
        machine that ran other builds for its first 25 minutes. The aim is about 30
        minutes, and no idle run has been timed. The sum of the
        targets' run times measured on this revision's predecessor was about 16,000 s,
        so 8 idle cores need at least 33 minutes.
-   * - Watchdog for single-event functional interrupts not built
-     - The last feature of the later work, with review findings W1 to W5 and H5, is
-       not built. No recovery exists, so a multiple-bit upset that stalls a unit
-       needs a hard reset from outside.
+   * - I2C watchdog tests outside the coverage build
+     - ``top-wd_i2c`` and ``top-wd_i2c_disabled`` hold SDA for the I2C monitor's
+       2^21 cycles, two and one times, which takes about 15 and 8 minutes of simulation
+       without coverage and about six times as long with it. ``make ci`` runs them
+       from a second build of the testbench without coverage (``make
+       top-plain-build``), so their cover points (the I2C trip in each state, the hold
+       with the bit clear and a write of STICKY3) are not in the cover report. The
+       tests check the same events themselves.
 
 Design weaknesses
 -----------------
@@ -256,3 +262,38 @@ Design weaknesses
      - With the counters 22 to 24 read only on request, ``top-sustained`` ends at cycle
        58,835 against its own 60,000-cycle watchdog.
 
+   * - Watchdog assertions in simulation only
+     - The assertions at the end of ``bz_watchdog``, ``bz_accept_ctrl`` and ``bz_top``
+       run in simulation only. ``make formal-watchdog`` proves its own properties of
+       the monitors, the sequencer and the restoring state at reduced bounds, and
+       ``make formal-accept`` the accept path with its checker. That the records owed
+       equal what the entries and the serializer still hold, and that the 20-bit lost
+       queue never wraps, are simulation assertions. No test loses more than 65,535
+       records, so the saturation of LOST_RECORDS by one recovery is not exercised.
+   * - Recovery line released on an edge, checked by the clock level
+     - ``a_line_on_edge`` requires a voted recovery line to change only while the clock
+       is high. It does not compare the time of the change with the time of the edge,
+       because the upset target list is read by yosys-slang, which cannot read a real
+       variable.
+   * - Mutant M86 waived by reading
+     - The slot flag that a grid recovery sets in the watchdog's locked record reaches
+       the port only before the record relocks, where ``tag_unsync`` is not defined and
+       no unit reads it, so M86 (that flag set to 0) is judged equivalent. No proof backs
+       this, and it is the second of the two waivers that the mutant table allows.
+   * - Suspect frames across a recovery counted from the ports
+     - The testbench knows the cycle of a state change only within its I2C transfer, so
+       the watchdog tests compare SUSPECT_FRAMES with the suspect frames seen at the
+       ports rather than with the model. WATCHDOG bit 6 is not judged in a read during
+       which RESTORING changes, and a read of WATCHDOG takes about 2,570 cycles, longer
+       than RESTORING stays set after a store recovery. The bench's reference for the
+       rounds owed takes each trip to lie two cycles before its first reset cycle, which
+       does not hold for a recovery that waits behind another one.
+   * - Design assertions off during watchdog faults
+     - A watchdog test deposits a fault that no single upset can make, so the design's
+       assert directives are turned off from the fault until its recovery has ended.
+       Verilator applies assertion control to the whole design whatever scope it is
+       given, so the watchdog's own assertions are off then too; its cover directives
+       stay on. ``unit-watchdog`` and ``formal-watchdog`` check the recovery lines.
+   * - Fixed random seeds in the store bench
+     - The benches of ``unit-store`` seed their own generators with fixed values, so
+       runs on other seeds differ only in the initial values of the design.

@@ -862,6 +862,165 @@ Resets and upsets
      - ``top-counter_reset``, ``top-fast_commands``
      - ``crossing_reset.arrival.mid_frame``
 
+Watchdog
+--------
+
+The watchdog tests inject from the testbench the faults that single upsets cannot
+cause: two copies of a triplicated register held by force or moved, the present bit of
+a slot cleared in two copies of the encoder's side-band, the front end moved to
+another phase, or an I2C controller that stops SCL while the target pulls SDA. The
+environment watches the scope reset lines of ``bz_top`` (``grid_rst_n``,
+``store_rst_n``, ``dec_store_rst_n``, ``readout_rst_n``, ``buffer_read_rst_n`` and
+``i2c_rst_n``). A recovery is a run of cycles in which the majority of a scope's lines
+is low while the majority of the hard reset's is high. When one starts, the
+environment tells the models, so every frame and record after it is compared as in
+any other test. Every top-level test ends by reading SEFI_RECOVERIES and I2C_TIMEOUTS
+against the number of recoveries it expects, which is 0 unless the test says otherwise,
+so a false trip fails any test.
+
+The watchdog tests check the cycle of each trip against its bound. They also check
+that the scope's lines are low in exactly the cycles t+2 to t+5 with the counter event
+in the first of them, that no other scope recovers, and the flags WD_FRAME to WD_I2C.
+SCRUB is timed from the store's last round pulse (``ws_status.round`` and
+``dec_ws_status.round``), I2C from the first cycle with ``sda_oe_o`` high, and
+FRAME, LOCK and READOUT from the cycle in which the ports show the condition. A sweep
+is stopped by holding two copies of its pointer (``u_sweep.u_pointer``), and the force
+is released in the first reset cycle of the recovery, so that the recovery resets the
+copies. A force held on through a recovery gives a repeated trip.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - FRAME: two copies of the timing unit's phase moved by one, and two copies of a
+       slot's present bit cleared in the side-band (its data frame sent idle), in the
+       run state; grid recovery in the cycle the ports give, relock on the first word 0
+       after the reset, training from slot 0, every data frame and record flagged until
+       the later of a crossing-counter reset and a period reset, TAG_UNSYNC read while set
+       and after it clears
+     - ``top-wd_frame``
+     - ``cov_wd_frame_trip``, ``cov_wd_grid_recovery_run``,
+       ``cov_wd_tag_unsync_cleared``, ``watchdog_read.tag_unsync.set``
+   * - LOCK: front end moved by two cycles, the trip at the verdict of the 64th framing
+       error, exactly 64 framing errors, relock on the moved front end
+     - ``top-wd_lock``, ``top-wd_disabled``
+     - ``cov_wd_lock_trip``, ``cov_wd_grid_recovery_config``
+   * - Grid recovery while a record is on the readout link, while a copy into an entry
+       is in flight (no-data record with its own event number) and during a histogram
+       read, in both states
+     - ``top-wd_grid_inflight``
+     - ``cov_wd_grid_recovery_run``, ``cov_wd_grid_recovery_config``
+   * - READOUT: two copies of the serializer's state or of the derandomizer's copy
+       control held idle, with a receiver that holds ``ro_ready_i`` high and one that
+       raises it only after ``ro_valid_o``, in both states; records owed counted in
+       LOST_RECORDS, the event-number gap, all entries held with 40 drops on the
+       youngest
+     - ``top-wd_readout``, ``top-wd_readout_full``
+     - ``cov_wd_readout_trip``, ``cov_wd_readout_recovery_run``,
+       ``cov_wd_readout_recovery_config``
+   * - SCRUB: each store's sweep stopped right after a round (the decoder's with the
+       decoder enabled), the trip 5,120 cycles after the round, one store recovery, no
+       trigger frame changed; the encoder's fault held through two bounds in the
+       configuration state; RESTORING set by the recovery and cleared by the first
+       round after it, which comes within 2,560 cycles, and read over I2C; a working
+       word flipped after the recovery flags its frames and is repaired within one
+       round
+     - ``top-wd_scrub``
+     - ``cov_wd_scrub_trip``, ``cov_wd_repeated_trip``, ``cov_wd_store_recovery_run``,
+       ``cov_wd_store_recovery_config``, ``cov_wd_dec_store_recovery_run``,
+       ``cov_wd_dec_store_recovery_config``, ``watchdog_read.restoring.set``
+   * - I2C: the target held on the acknowledge of a read address (configuration state)
+       and on a 0 data bit (run state) with SCL stopped low, the trip 2^21 cycles after
+       SDA was first pulled, SDA released in the first reset cycle, the next START
+       answered with VERSION 0x07, a byte written and a staged low byte kept; WD_FRAME to
+       WD_I2C cleared by writing 1 to STICKY2 and STICKY3 with I2C_TIMEOUTS kept
+     - ``top-wd_i2c``, ``top-wd_i2c_disabled``
+     - ``register_read.name.sticky3``; the points of these two tests are outside the
+       cover report (see below)
+   * - W3: a SCALE load taken in the last cycles before a store recovery of the
+       encoder's store in the configuration state, so that its priority scrub is lost,
+       and a run request written at once. The sweep is held through that recovery, so
+       STATUS shows the request pending and WATCHDOG shows RESTORING, and is released at
+       the next one. The run state starts only after the round that follows, with the
+       new word in the working copy, and every frame after it equals the model. A load
+       whose commit falls in the reset cycles is written after them.
+     - ``top-wd_store_load``
+     - ``cov_wd_enter_run_waited_for_restoring``, ``status_read.run_pending.set``
+   * - Each monitor's fault with its WATCHDOG bit clear held past its bound (I2C in
+       ``top-wd_i2c_disabled``): no recovery,
+       nothing counted, no flag. SCRUB then trips one bound after the write that sets its
+       bit again with the fault still held, and READOUT, FRAME and LOCK trip when their
+       fault is repeated with the bit set. WATCHDOG at its reset value 0x1F, written and
+       read back in the configuration state with bits 7:5 ignored, refused in the run
+       state
+     - ``top-wd_disabled``
+     - ``cov_wd_frame_disabled_held``, ``cov_wd_lock_disabled_held``,
+       ``cov_wd_scrub_disabled_held``, ``cov_wd_readout_disabled_held``,
+       ``watchdog_read.enables.all``,
+       ``watchdog_read.enables.none``, ``watchdog_read.enables.some``,
+       ``register_write.name.watchdog``, ``register_read.name.watchdog``,
+       ``refused_write.reason.watchdog_in_run``
+   * - One upset in each copy of each triplicated register of the watchdog, taken from
+       the upset target list, and in one recovery line flop of each scope, under
+       traffic: no recovery and no trip, every frame and record equal to the model,
+       TMR_CORRECTED one per copy flip and one to three per line flip, because the copies
+       that a low line resets mismatch until the vote repairs them
+     - ``top-wd_upset``
+     - none
+   * - No false trip: every other top-level test, the upset campaign and
+       ``make campaign-long`` run with every monitor enabled and end with
+       SEFI_RECOVERIES and I2C_TIMEOUTS at 0
+     - every top-level test
+     - ``counter_read.index.counter[25..26]``
+
+The I2C monitor's bound is 2^21 cycles, so ``top-wd_i2c`` and ``top-wd_i2c_disabled``
+hold SDA with the block unlocked and idle, where a simulated cycle costs least. They
+still take about 15 and 8 minutes without coverage and six times as long with it, so
+they are listed in ``dv/top/tests_plain.list`` rather than ``dv/top/tests.list``, and
+``make ci`` runs them from a second build of the testbench without coverage
+(``make top-plain-build``, ``make plain-<name>``). Their cover points, cov_wd_i2c_trip,
+cov_wd_i2c_recovery_run, cov_wd_i2c_recovery_config, cov_wd_i2c_disabled_held and
+register_write.name.sticky3, are therefore missing from the cover report and are not
+counted among its points. The tests themselves require what the points would show:
+the trip in each state, the recovery and the hold past the bound with the bit clear.
+
+The cover points of the watchdog in ``bz_tb_cover`` rebuild each condition from the
+ports and the watchdog's inputs (``held_i``, ``verdict_i``, ``trig_req_i``), so a
+disabled monitor is covered only once its condition has held for the whole bound.
+FRAME keeps its own lock and pairs each verdict with the framer's request 28 cycles
+later. A repeated trip is a trip of a monitor within one bound and 64 cycles of its
+previous trip. While a fault is in place the tests turn off the assert and assume
+directives with ``$assertcontrol`` and leave the cover directives on, because the
+simulator applies assertion control to the whole design whatever scope it is given.
+
+Tests that clear a monitor bit on purpose:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Bits cleared and reason
+   * - ``top-wd_disabled``
+     - each bit in turn, to show that a monitor whose bit is clear neither trips nor
+       counts while its condition holds past the bound; every bit is set again before
+       the next fault
+   * - ``top-wd_i2c_disabled``
+     - bit 4, for the same reason, with the block idle
+   * - ``unit-watchdog``
+     - all bits and then single bits, to check each monitor with its bit clear, the count
+       from the cycle in which a bit is set, and a waiting trip that still starts after its
+       bit is cleared
+   * - ``unit-slowctrl``
+     - all bits (a write of 0xE0), then bits 3 and 1 (0x15), to check the write and
+       readback of WATCHDOG
+   * - ``unit-model``
+     - bits 3 and 1 (a write of 0xF5), to check that the register model takes WATCHDOG in
+       the configuration state and refuses it in the run state
+
 Corner cases of the statement of work
 -------------------------------------
 
