@@ -44,26 +44,30 @@ Targets and sign-off
        revision has no slew or capacitance violation, but drivers remain over the
        platform's fanout limit of 8: 1 in the latency buffer, 1 in the capture lane, 33
        in the mask stage, 64 in the convolution's filter unit, 127 in the dense latent,
-       42 in the framer, 163 in the histogram, 20 in the watchdog,
+       43 in the framer, 163 in the histogram, 20 in the watchdog,
        105 in the scorer, 45 in the transposed-convolution filter, 183 in the
        activation delay, 37 in the error stage and 287 in the decoder's dense group.
        The worst hold slack at the fast corner is positive everywhere but at or below
-       the flow's 0.2 ns repair margin in most blocks, +0.17 ns in the latency buffer,
-       +0.15 ns in the capture lane, +0.196 ns in the dense latent, +0.198 ns in the
-       framer and +0.199 ns in the histogram. The error stage, the scorer, the activation
-       delay, the convolution's filter unit, the dense latent and the
-       transposed-convolution filter were laid out on the layer-shape RTL, which this
-       revision does not change in those units; the other blocks on this revision.
+       the flow's 0.2 ns repair margin in several blocks, +0.17 ns in the latency
+       buffer, +0.15 ns in the capture lane, +0.196 ns in the dense latent and +0.199 ns
+       in the histogram. The framer has +0.206 ns and the watchdog, repaired to 0.3 ns,
+       +0.283 ns. The error stage, the scorer, the activation delay, the convolution's
+       filter unit, the dense latent and the transposed-convolution filter were laid out
+       on the layer-shape RTL, which this revision does not change in those units. The
+       latency buffer, whose write side and cut copies this revision changes, the
+       capture lane, the mask stage and the histogram were laid out on earlier
+       revisions, and the framer and the watchdog on this one.
    * - Gate-level test without delays and on the trigger link only
      - ``make gate`` simulates the netlist of ``make synth`` in Icarus from X without
        the cell delays (``-gno-specify``), so it shows function and a known state
        after reset, not timing. The golden copy is deposited into the SRAM models
        rather than loaded over I2C, only the settings of the case set and CTRL are
        written and STATUS is read over I2C, and the readout link, fast commands,
-       upsets and the histogram's registers are not exercised at gate level. On this
-       revision's netlist the reset check passed and the frame test ran 40 frames of
-       one half-link format set (16 latents of 2 bits), not the plain set of 200
-       frames. Two Icarus builds of the netlist at once ran out of the machine's
+       upsets, the histogram's registers and the watchdog's recoveries are not
+       exercised at gate level. On this revision's netlist only the reset check ran,
+       and passed; the frame test was not run on it. On the histogram revision's
+       netlist it ran 40 frames of one half-link format set (16 latents of 2 bits),
+       not the plain set of 200 frames. Two Icarus builds of the netlist at once ran out of the machine's
        memory, so they must run one at a time.
    * - Top-level tests on seeds 2 to 6 not run on this revision
      - ``make seeds SEEDS="2 3 4 5 6"`` was not run on this revision. On seed 2, 41 of
@@ -84,8 +88,8 @@ Targets and sign-off
        so 8 idle cores need at least 33 minutes.
    * - I2C watchdog tests outside the coverage build
      - ``top-wd_i2c`` and ``top-wd_i2c_disabled`` hold SDA for the I2C monitor's
-       2^21 cycles, two and one times, which takes about 15 and 8 minutes of simulation
-       without coverage and about six times as long with it. ``make ci`` runs them
+       2^21 cycles, two and one times, which takes 15 to 19 and 7 to 8 minutes of
+       simulation without coverage and about six times as long with it. ``make ci`` runs them
        from a second build of the testbench without coverage (``make
        top-plain-build``), so their cover points (the I2C trip in each state, the hold
        with the bit clear and a write of STICKY3) are not in the cover report. The

@@ -978,8 +978,8 @@ copies. A force held on through a recovery gives a repeated trip.
 
 The I2C monitor's bound is 2^21 cycles, so ``top-wd_i2c`` and ``top-wd_i2c_disabled``
 hold SDA with the block unlocked and idle, where a simulated cycle costs least. They
-still take about 15 and 8 minutes without coverage and six times as long with it, so
-they are listed in ``dv/top/tests_plain.list`` rather than ``dv/top/tests.list``, and
+still take 15 to 19 and 7 to 8 minutes without coverage and about six times as long
+with it, so they are listed in ``dv/top/tests_plain.list`` rather than ``dv/top/tests.list``, and
 ``make ci`` runs them from a second build of the testbench without coverage
 (``make top-plain-build``, ``make plain-<name>``). Their cover points, cov_wd_i2c_trip,
 cov_wd_i2c_recovery_run, cov_wd_i2c_recovery_config, cov_wd_i2c_disabled_held and

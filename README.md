@@ -199,7 +199,7 @@ also 20 %, and a port with logic on both sides half the period.
 | `bz_scorer` | whole unit | 20,111 |
 | `bz_conv_filter` | filter unit 1 of eight, with both selects of the stride | 32,033 |
 | `bz_dense_latent` | one of the 16 latents | 33,439 |
-| `bz_trig_framer` | whole unit, with its format copy and the half-link frame | 4,113 |
+| `bz_trig_framer` | whole unit, with its format copy and the half-link frame | 4,122 |
 | `bz_score_hist` | whole unit, placed at 30 % utilization | 20,281 |
 | `bz_watchdog` | whole unit, hold repaired to 0.3 ns | 1,477 |
 | `bz_dec_dense_group` | one of the eight filter groups of the decoder's dense layer | 88,439 |
@@ -217,9 +217,9 @@ recovery reset lines of `bz_top` and their handling in the timing unit, the enco
 the framer, the latency buffer, the readout, the weight stores, the register file and
 the SEU manager. With it every item of the later work of the statement of work is
 built, and each is tested at the top level. Layout figures of every block other than
-`bz_watchdog` were measured on earlier RTL, as each row says: this revision changes the
-framer and the latency buffer, whose layout rows predate it, and none of the other
-laid-out blocks' logic. Every other figure was measured on this revision's RTL.
+`bz_watchdog` and `bz_trig_framer` were measured on earlier RTL, as each row says:
+this revision changes the latency buffer, whose layout row predates it, and none of
+the other laid-out blocks' logic. Every other figure was measured on this revision's RTL.
 
 ## Measured results
 
@@ -239,12 +239,12 @@ laid-out blocks' logic. Every other figure was measured on this revision's RTL.
 | refused and changed shapes | the six SHAPE values of stride 1 with three to eight filters refused with REFUSED and SHAPE_REFUSED, SHAPE writes in the run state refused with REFUSED alone, REFUSED_WRITES 9 for 9 refusals; three shapes in turn under traffic, every frame in flight across a change suspect (1,252 slots), 4,451 run-state slots clean, none lost | as specified | `make top-shape_refused`, `make top-shape_change` |
 | upsets in words that a shape reads and does not read | 21 upsets in unread words (step-0 dense words at stride 1, latents, lanes and filters not in use, MEAN and IV, decoder groups past DEC_FILTERS): 32,254 frames equal to the model, none suspect, PARITY_HITS and DEC_PARITY_HITS unchanged, the slowest repaired in 2,338 cycles; 8 upsets in filter-0 and filter-1 words at stride 1: every one of 17 frames that read a failing word suspect, repaired in at most 12 cycles; 126 flips of the 42 new shape copies: TMR_CORRECTED +126, no frame changed or suspect; a reduced shape loaded with zeros in its unread words: counters, BAD_ADDR and DEC_BAD_ADDR see exactly the injected faults over 106,204 cycles | unread words never flag, read words always flag, every word repaired within 2,560 cycles | `make top-shape_unread_upset`, `make top-shape_stride1_upset`, `make top-shape_copy_upset`, `make top-shape_zero_load` |
 | latent widths and the half link against the NumPy integer model | 1,160 vectors in seven formats, the reset format, 16 latents of 4 bits on the full link and on the half link 16 of 2 bits, 10 of 3, 8 of 4, 6 of 5 and 5 of 6 bits (the last at stride 1 with nine channels masked): every link word, latent, anomaly bit, energy sum, rebuilt activation and err equal to NumPy, 800 vectors on the half link with bits 31:16 at 0 | every value equal | `make top-format_vectors` |
-| refused formats and earlier SHAPE values (review finding F1) | VERSION 0x06; 30 SHAPE values written in the configuration state, the 13 legal ones read back as written, the 21 refused (one latent past the half link's 32-bit field at every W, LATENT_BITS 5 to 7 on both links, 0xFC1B, 0x7FFF, two causes in one value) each counted once with REFUSED and SHAPE_REFUSED and SHAPE kept, four run-state writes refused with REFUSED alone; seven earlier values and the four earlier NumPy sets accepted unchanged, read back and equal to the model or NumPy on the full link in the reset format (640 vectors, 85,977 frames), SHAPE 0x07FF after a hard reset on the half link | as specified | `make top-format_refused`, `make top-format_compat`, `make top-shape_refused`, `make unit-slowctrl` |
+| refused formats and earlier SHAPE values (review finding F1) | VERSION 0x07 (0x06 before this revision); 30 SHAPE values written in the configuration state, the 13 legal ones read back as written, the 21 refused (one latent past the half link's 32-bit field at every W, LATENT_BITS 5 to 7 on both links, 0xFC1B, 0x7FFF, two causes in one value) each counted once with REFUSED and SHAPE_REFUSED and SHAPE kept, four run-state writes refused with REFUSED alone; seven earlier values and the four earlier NumPy sets accepted unchanged, read back and equal to the model or NumPy on the full link in the reset format (640 vectors, 85,977 frames), SHAPE 0x07FF after a hard reset on the half link | as specified | `make top-format_refused`, `make top-format_compat`, `make top-shape_refused`, `make unit-slowctrl` |
 | half-link training, link changes and set-up (review finding F2) | 8 link resets on the half link, 4 of them restarting a training, 29 alignment and 67 PRBS frames as specified; five runs changing the link in turn with a link reset after each: 19,239 frames, every one decoded in exactly one width, none mixed or undecodable, the frames across each change and in the configuration state suspect, 700 clean data frames in each run; after a hard reset, a half-link SHAPE write and a link reset, every one of 2,399 frames from the first training frame on decoded on the half link | as specified | `make top-half_training`, `make top-link_change`, `make top-half_setup` |
 | upsets of the format copies and the latent registers on the half link | 720 single flips of the framer's format copy, LATENT_BITS in the 16 latents' shape copies and SHAPE bits 14:11 of the register file in three formats: TMR_CORRECTED +720, all 35,756 frames and 2,326 records equal to the model and none suspect, SHAPE unchanged; 64 data and parity flips of the 16 latent registers on the half link: exactly the 64 owning frames suspect, PARITY_HITS and SUSPECT_FRAMES +64 | every upset outvoted, every parity hit flagged | `make top-format_copy_upset`, `make top-half_parity_upset` |
 | dead-channel masks against the NumPy integer model | 1,920 vectors with eight masks (corners, edges, masked channels in rows 1, 3 and 5 and in rows 2, 4 and 6, adjacent pairs, a channel with no live neighbor, a whole row, eight random channels) in the reset shape and at stride 1 with two filters, every latent, anomaly bit, energy sum, rebuilt activation and err equal to NumPy, every neighbor count from 0 to 4 present; a shower run of 2,404 frames with three dead and three saturated channels masked, every frame and record equal to the model, the masked saturated channels gone from the energy sum in 1,950 frames and their raw values kept in all 132 records | every value equal | `make top-mask_vectors`, `make top-mask_shower` |
 | interpolation of a masked channel | every sum S for every count of live neighbors n from 0 to 4 (S up to 1,020) equal to (2S + n) div (2n), and every lane's output checked against a reference with true division under random masks | every value equal | `make unit-mask`, `make unit-capture` |
-| DEAD_MASK writes, readback and copies | VERSION 0x06; every DEAD_MASK register taken and read back in the configuration state; 18 writes in the run state refused with REFUSED alone, REFUSED_WRITES +18, the mask unchanged; 36 flips of the three copies of the capture's mask copy under traffic, TMR_CORRECTED +36, all 8,964 frames and 422 records equal to the model and none suspect | as specified | `make top-mask_refused`, `make top-mask_copy_upset`, `make unit-slowctrl` |
+| DEAD_MASK writes, readback and copies | VERSION 0x07 (0x06 before this revision); every DEAD_MASK register taken and read back in the configuration state; 18 writes in the run state refused with REFUSED alone, REFUSED_WRITES +18, the mask unchanged; 36 flips of the three copies of the capture's mask copy under traffic, TMR_CORRECTED +36, all 8,964 frames and 422 records equal to the model and none suspect | as specified | `make top-mask_refused`, `make top-mask_copy_upset`, `make unit-slowctrl` |
 | parity upsets of the capture registers (review finding N1) | 46 flips of the input, energy, activation, raw-delay and raw registers of a lane and the mask stage's hold and output registers, at words 0, 1 and 3 of a slot and in the activation register while it holds the next slot's word 0: of 593 slots judged, exactly the 46 owning slots suspect, raw suspect in the records of the 23 accepted owners only, PARITY_HITS +46 | every hit flags exactly the owning slot | `make top-mask_parity_upset`, `make unit-capture` |
 | histogram against the model, normal operation | every bin, EXCLUDED, HIST_SEQ and latched value read over I2C equal to the model: 363 values over 367 swaps by snapshot command, host command and both in one slot, with snapshots ignored while HIST_SNAPSHOT is clear and a read straddling a swap discarded and repeated (178,912 frames); 319 values over nine swaps with shifts 0, 12 and 23, setting changes that swap and the latched setting, crossing and period (159,650 frames); 308 values with the reconstruction error as source, with the decoder disabled every frame in EXCLUDED (152,929 frames); 154 values across a reset in mid-traffic and a read in the first cycle after reset, both banks 0 and HIST_SEQ 0 (61,243 frames); every trigger frame of these runs equal to the model | every value equal | `make top-hist_swaps`, `make top-hist_settings`, `make top-hist_sources`, `make top-hist_reset` |
 | histogram saturation and upsets (review findings H2 to H4) | a bin and EXCLUDED deposited near 2^24 - 1 with valid check bits stay at 16,777,215 (135 values); single and double errors in active and frozen words and in EXCLUDED corrected, marked, counted and excluded as specified (127 values); one bit of each update register between read and write changes no value read; a parity upset in each bin register counts in HIST_PARITY_HITS with the frame in EXCLUDED, PARITY_HITS and the trigger frame unchanged; single upsets of every triplicated histogram register under traffic change no value; every value read and every trigger frame equal to the model | every value equal | `make top-hist_saturation`, `make top-hist_word_upset`, `make top-hist_update_upset`, `make top-hist_parity_upset`, `make top-hist_copy_upset` |
@@ -262,15 +262,15 @@ laid-out blocks' logic. Every other figure was measured on this revision's RTL.
 | synthesized size | 1,139,339 cells of which 21 are SRAM macros, 16.80 mm2 of standard cells; the watchdog 1,477 cells (synthesis of `make pnr PNR_BLOCK=bz_watchdog`); 22 minutes and 5.2 GB on a machine shared with other builds | | `make synth` |
 | setup slack at 64 MHz, slow corner, before placement | +4.70 ns after design-rule repair, without wires or clock tree, from a capture lane's input quarter copy to its energy register's parity; the watchdog +9.62 ns (from `fe_valid_i` into its locked record), the histogram +6.88 ns, the golden SRAM read paths +5.50 ns, the framer +9.58 ns; hold -0.61 ns before the clock tree | no negative slack | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
-| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on this revision's netlist (75 s of Icarus) | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
-| trigger frames of the gate-level netlist from X | this revision's netlist: 40 of 40 frames of the half-link format set of 16 latents of 2 bits (`+FORMAT_SET=half_w2k16 +FRAMES=40`, ANOMALY_MODE 0x9, 11 frames with anomaly bits other than the distance bits) equal to NumPy, no unknown control output, in 2,089 s of Icarus; earlier revisions: half link on this revision's netlist (before the dense latent's per-row checks): 80 of 80 frames of the format set of 16 latents of 2 bits (`+FORMAT_SET=half_w2k16`, SHAPE 0x67FB, ANOMALY_MODE 0x9, 22 frames with anomaly bits other than the distance bits) equal to NumPy in all four 32-bit words, bits 31:16 at 0, word 0 32 cycles after word 3, no unknown control output, in 6,498 s of Icarus with 3.9 GB beside other runs; dead-channel mask revision: 120 of 120 frames equal to NumPy in all 128 bits with eight channels masked (DEAD_MASK 0x02482800C2000000, the random mask group of the NumPy mask set, decoder enabled in ANOMALY_MODE 0x1, 59 frames with anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 21,362 cycles in 3,411 s of Icarus with 3.9 GB beside other runs; 120 of 120 frames of the group with a channel without live neighbors at stride 1 with two filters (`+MASK_SET=isolated +MASK_CASES=mask_s1f2k16`, SHAPE 0x07F1) in 3,092 s; decoder revision: 200 of 200 frames of the plain set | every frame equal, 32 cycles on every frame | `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS="+MASK_SET=random +FRAMES=120"` |
+| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on this revision's netlist (107 s of Icarus) | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
+| trigger frames of the gate-level netlist from X | not run on this revision's netlist; the histogram revision's netlist: 40 of 40 frames of the half-link format set of 16 latents of 2 bits (`+FORMAT_SET=half_w2k16 +FRAMES=40`, ANOMALY_MODE 0x9, 11 frames with anomaly bits other than the distance bits) equal to NumPy, no unknown control output, in 2,089 s of Icarus; earlier revisions: half link on this revision's netlist (before the dense latent's per-row checks): 80 of 80 frames of the format set of 16 latents of 2 bits (`+FORMAT_SET=half_w2k16`, SHAPE 0x67FB, ANOMALY_MODE 0x9, 22 frames with anomaly bits other than the distance bits) equal to NumPy in all four 32-bit words, bits 31:16 at 0, word 0 32 cycles after word 3, no unknown control output, in 6,498 s of Icarus with 3.9 GB beside other runs; dead-channel mask revision: 120 of 120 frames equal to NumPy in all 128 bits with eight channels masked (DEAD_MASK 0x02482800C2000000, the random mask group of the NumPy mask set, decoder enabled in ANOMALY_MODE 0x1, 59 frames with anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 21,362 cycles in 3,411 s of Icarus with 3.9 GB beside other runs; 120 of 120 frames of the group with a channel without live neighbors at stride 1 with two filters (`+MASK_SET=isolated +MASK_CASES=mask_s1f2k16`, SHAPE 0x07F1) in 3,092 s; decoder revision: 200 of 200 frames of the plain set | every frame equal, 32 cycles on every frame | `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS="+MASK_SET=random +FRAMES=120"` |
 | layout of a capture lane at 64 MHz, merged stages and quarter select | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.68 ns slow and +4.45 ns fast, hold +0.50 and +0.15 ns, 3,420 cells; 1 driver over the fanout limit of 8; the worst path runs from a pedestal word through the merged pedestal-to-threshold stage to the energy register | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_capture_lane` |
 | layout of the capture's mask stage at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +1.53 ns slow and +5.91 ns fast, hold +0.57 and +0.22 ns, 17,387 cells; 33 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_capture_mask` |
 | layout of the latency buffer at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.53 ns slow and +6.50 ns fast, hold +0.57 and +0.17 ns, 7,462 cells and 17 SRAM macros, in 23 minutes; 1 driver over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
 | layout of the scorer at 64 MHz, with the shape copy | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.10 ns slow and +3.91 ns fast, hold +0.47 and +0.19 ns, 21,469 cells; 105 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_scorer` |
 | layout of the convolution's filter unit 1 at 64 MHz, with the stride selects, placed at 30 % utilization | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.72 ns slow and +4.01 ns fast, hold +0.48 and +0.20 ns, 25,799 cells, in 96 minutes; 64 drivers over the fanout limit of 8 (on the layer-shape RTL, which this revision does not change in the convolution) | as above | `make pnr PNR_BLOCK=bz_conv_filter` |
 | layout of a dense latent at 64 MHz, with the shape logic and the W-bit saturation | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +0.39 ns slow and +2.96 ns fast, hold +0.47 and +0.196 ns, 28,177 cells, in 53 minutes; 127 drivers over the fanout limit of 8; the worst path runs from `in_row_i` to `events_o` with 0.10 ns less slack than the +0.49 ns of the layer-shape RTL, a missed target (`doc/known_issues.rst`); measured before the row checks were formed per row, whose layout was not finished | no negative slack, and the worst path no longer than +0.49 ns slack | `make pnr PNR_BLOCK=bz_dense_latent` |
-| layout of the framer at 64 MHz, with the format copy and the half-link frame | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.17 ns slow and +5.97 ns fast, hold +0.35 and +0.198 ns, 4,433 cells, in 18 minutes; 42 drivers over the fanout limit of 8 | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_trig_framer` |
+| layout of the framer at 64 MHz, with the format copy, the half-link frame and the training after a grid recovery | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.22 ns slow and +5.99 ns fast, hold +0.41 and +0.206 ns, 4,471 cells, in 37 minutes beside other builds; 43 drivers over the fanout limit of 8 (latent-width revision: +3.17 and +5.97 ns, hold +0.35 and +0.198 ns) | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_trig_framer` |
 | layout of the score histogram at 64 MHz, placed at 30 % utilization | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +0.27 ns slow and +2.89 ns fast, hold +0.49 and +0.199 ns, 20,827 cells, in 67 minutes on three cores beside other builds; 163 drivers over the fanout limit of 8; the worst path runs from `hist_req_i.word` through the frozen-word select to `hist_rsp_o` | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_score_hist` |
 | layout of the watchdog at 64 MHz, hold repaired to 0.3 ns | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.37 ns slow and +3.73 ns fast, hold +0.54 and +0.28 ns, 1,634 cells, in 16 minutes beside other builds; 20 drivers over the fanout limit of 8; an earlier layout repaired to 0.2 ns left +0.171 ns hold at the fast corner | every net routed, no DRC, no negative slack, power grid connected, hold slack at least 0.2 ns | `make pnr PNR_BLOCK=bz_watchdog` |
 | layout of the decoder's activation delay at 64 MHz, entries written in turn, hold repaired to 0.2 ns | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.32 ns slow and +6.40 ns fast, hold +0.47 and +0.19 ns, 17,566 cells; 183 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_act_delay` |
