@@ -246,7 +246,7 @@ coverage:
 
 coverage-report:
 	python3 scripts/coverage.py --exclusions dv/coverage_exclusions.txt --minimum 90 \
-		--plan doc/test_plan.rst $(wildcard $(BUILD)/coverage/*.dat)
+		--outside dv/coverage_outside.txt --plan doc/test_plan.rst $(wildcard $(BUILD)/coverage/*.dat)
 
 # one-line rtl faults from dv/mutants/table.tsv, each against the test that should catch it
 mutants:

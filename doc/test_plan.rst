@@ -983,8 +983,9 @@ with it, so they are listed in ``dv/top/tests_plain.list`` rather than ``dv/top/
 ``make ci`` runs them from a second build of the testbench without coverage
 (``make top-plain-build``, ``make plain-<name>``). Their cover points, cov_wd_i2c_trip,
 cov_wd_i2c_recovery_run, cov_wd_i2c_recovery_config, cov_wd_i2c_disabled_held and
-register_write.name.sticky3, are therefore missing from the cover report and are not
-counted among its points. The tests themselves require what the points would show:
+register_write.name.sticky3, are therefore never hit in the coverage data. They are
+listed with their reasons in ``dv/coverage_outside.txt``, and the cover report prints
+them apart and does not count them as failures. The tests themselves require what the points would show:
 the trip in each state, the recovery and the hold past the bound with the bit clear.
 
 The cover points of the watchdog in ``bz_tb_cover`` rebuild each condition from the

@@ -67,9 +67,10 @@ def plan_points(path):
     return list(names)
 
 
-def report_cover_points(files, plan):
+def report_cover_points(files, plan, outside):
     """Prints every cover point with its hits and returns the number of failures: points never
-    hit and points of the plan missing from the data."""
+    hit and points of the plan missing from the data. A point hit only by tests that run from
+    the build without coverage is listed with its reason instead."""
     points = load_cover_points(files)
     planned = plan_points(plan)
     failures = 0
@@ -81,7 +82,9 @@ def report_cover_points(files, plan):
         failures += 1
     for name, count in sorted(points.items()):
         print(f"{count:9d}  {name}")
-    never = [name for name, count in sorted(points.items()) if count == 0]
+    never = [name for name, count in sorted(points.items()) if count == 0 and name not in outside]
+    for name, reason in sorted(outside.items()):
+        print(f"outside the coverage build {name}: {reason}")
     missing = [name for name in planned if name not in points]
     unplanned = [name for name in sorted(points) if name not in planned]
     for name in never:
@@ -90,9 +93,9 @@ def report_cover_points(files, plan):
         print(f"missing from the coverage data {name}")
     for name in unplanned:
         print(f"not in the test plan {name}")
-    hit = len(points) - len(never)
-    print(f"cover points: {hit} of {len(points)} hit, {len(missing)} of the {len(planned)} "
-          f"in the test plan missing from the data")
+    hit = sum(1 for count in points.values() if count)
+    print(f"cover points: {hit} of {len(points)} hit, {len(outside)} outside the coverage build, "
+          f"{len(missing)} of the {len(planned)} in the test plan missing from the data")
     return failures + len(never) + len(missing)
 
 
@@ -101,6 +104,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--minimum", type=float, required=True)
     parser.add_argument("--plan", required=True)
+    parser.add_argument("--outside", required=True)
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
     excluded = {}
@@ -111,6 +115,12 @@ def main():
         where, reason = line.split(None, 1)
         file, number = where.rsplit(":", 1)
         excluded[(file, int(number))] = reason
+    outside = {}
+    for line in open(args.outside):
+        line = line.strip()
+        if line and not line.startswith("#"):
+            name, reason = line.split(None, 1)
+            outside[name] = reason
     points = load(args.files)
     if not points:
         print("no RTL coverage points found")
@@ -134,7 +144,7 @@ def main():
     share = 100.0 * hit / total
     print(f"line and branch coverage of rtl/: {share:.1f}% ({hit}/{total}), "
           f"{len(excluded)} exclusions, minimum {args.minimum:.0f}%")
-    cover_failures = report_cover_points(args.files, args.plan)
+    cover_failures = report_cover_points(args.files, args.plan, outside)
     return 0 if share >= args.minimum and cover_failures == 0 else 1
 
 

@@ -253,8 +253,8 @@ the other laid-out blocks' logic. Every other figure was measured on this revisi
 | store and I2C recoveries at the top level (review finding W3) | SCRUB: each store's sweep stopped, the trip 5,120 cycles after its last round in both states, a fault held through the recovery tripping again one bound later, the first round 2,377 and 2,258 cycles after the recovery, a working word flipped after it repaired in 14 and 11 cycles with its frames flagged, no trigger frame changed; W3: a load taken just before a store recovery and a run request, the run state only after the round that follows (STATUS run pending, WATCHDOG 0x5F meanwhile) with the new word in the working copy; I2C: the target held on an acknowledge in the configuration state and on a 0 data bit in the run state with SCL stopped, the trip 2^21 cycles after SDA was pulled, SDA released in the first reset cycle and the next transfer answered | as specified | `make top-wd_scrub`, `make top-wd_store_load`, `make plain-wd_i2c` |
 | monitors disabled, watchdog upsets and false trips | each monitor's fault held past its bound with its WATCHDOG bit clear: no recovery, nothing counted, no flag, and the trip once the bit is set again; one upset in each of the 30 copies of the watchdog's registers and in one recovery line flop of each scope under traffic: no trip, no recovery, 17,744 frames and 1,026 records equal to the model; every other top-level test and `top-campaign` end with SEFI_RECOVERIES and I2C_TIMEOUTS at 0 | no recovery, no output change | `make top-wd_disabled`, `make plain-wd_i2c_disabled`, `make top-wd_upset`, `make ci` |
 | watchdog unit and proofs | 18 scenarios of every monitor at reduced bounds against the bench's own model, seeds 1 to 5; a proof (PDR, not bounded) at reduced bounds that each monitor trips exactly when its condition has held for its bound, that each recovery line is low for exactly four cycles and that each store restores until the rounds owed are paid; the accept path proved with the event number, the records owed and the lost queue | every check passes, every proof complete | `make unit-watchdog`, `make formal-watchdog`, `make formal-accept` |
-| line and branch coverage of the RTL | 98.1% of Verilator's points (920 of 938) over every unit and top-level test, `bz_score_hist.sv` 36 of 36, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
-| cover points of the test plan | 397 of 397 hit, none of the 397 points named in `doc/test_plan.rst` missing from the data, every bin and EXCLUDED counted, both sources, each exclusion and swap cause, saturation and each SECDED outcome of an update and a host read among them | every point hit | `make ci` (coverage-report) |
+| line and branch coverage of the RTL | 98.5% of Verilator's points (1,038 of 1,054) over every unit and top-level test of the coverage build, `bz_watchdog.sv`, `bz_accept_ctrl.sv` and `bz_serializer.sv` at 100%, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
+| cover points of the test plan | 432 of 437 hit, none of the 427 points named in `doc/test_plan.rst` missing from the data; the 5 points of the I2C watchdog tests, which run from the build without coverage, listed in `dv/coverage_outside.txt` and not counted | every point hit | `make ci` (coverage-report) |
 | mutants killed | 73 of 74 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; the eight rows M75 to M82 over the histogram's lines (four control rows in the histogram and the register file, four datapath rows in the histogram and the decoder's error stage) all killed | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
 | `make ci` run time | 175 targets passed, 0 failed, in 47 minutes (2,797 s from the first target's start to the last one's end) from a clean clone with an empty HOME on a machine of 8 cores; other builds shared the machine for its first 25 minutes, so this is not an idle figure | about 30 minutes | `.ci/run` |
 | top-level tests on more seeds | 89 of the 330 runs of the 66 top-level tests on seeds 2 to 6 run, all passed: format_vectors, half_latency and link_change among the 17 tests run on all five seeds, half_training on three; the other 241 runs were not run on this revision (`doc/known_issues.rst`). On the dead-channel mask revision all 57 tests passed on each seed | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
