@@ -81,11 +81,14 @@ Targets and sign-off
        campaign has run on the half link, and no false trip of the watchdog has been
        looked for beyond the CI seed of ``top-campaign`` and the other top-level tests.
    * - ``make ci`` run time
-     - ``.ci/run`` passed all 175 targets of this revision in 47 minutes on an 8-core
-       machine that ran other builds for its first 25 minutes. The aim is about 30
-       minutes, and no idle run has been timed. The sum of the
-       targets' run times measured on this revision's predecessor was about 16,000 s,
-       so 8 idle cores need at least 33 minutes.
+     - ``.ci/run`` on this revision ran 191 of its 194 targets within 69 minutes on an
+       8-core machine that ran a layout beside it for its first 40 minutes, more than
+       the aim of about 30 minutes. Every target passed except ``coverage-report``, which
+       failed on the five cover points of the I2C watchdog tests. The report now lists
+       those points apart and passes on the same data, but the whole run was not
+       repeated, and the register file's mutants M35, M37 and M75 had not ended. The
+       watchdog tests, the build without coverage and the I2C tests' 2^21-cycle holds
+       add about 8,000 s of core time to the predecessor's 16,000 s.
    * - I2C watchdog tests outside the coverage build
      - ``top-wd_i2c`` and ``top-wd_i2c_disabled`` hold SDA for the I2C monitor's
        2^21 cycles, two and one times, which takes 15 to 19 and 7 to 8 minutes of
