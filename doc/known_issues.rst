@@ -87,8 +87,8 @@ Targets and sign-off
        failed on the five cover points of the I2C watchdog tests. The report now lists
        those points apart and passes on the same data, but the whole run was not
        repeated, and the register file's mutants M35, M37 and M75 had not ended. The
-       watchdog tests, the build without coverage and the I2C tests' 2^21-cycle holds
-       add about 8,000 s of core time to the predecessor's 16,000 s.
+       ended targets took 28,936 s of processor time in all, against about 16,000 s on
+       the predecessor, so 8 idle cores need at least an hour.
    * - I2C watchdog tests outside the coverage build
      - ``top-wd_i2c`` and ``top-wd_i2c_disabled`` hold SDA for the I2C monitor's
        2^21 cycles, two and one times, which takes 15 to 19 and 7 to 8 minutes of
