@@ -81,14 +81,13 @@ Targets and sign-off
        campaign has run on the half link, and no false trip of the watchdog has been
        looked for beyond the CI seed of ``top-campaign`` and the other top-level tests.
    * - ``make ci`` run time
-     - ``.ci/run`` on this revision ran 191 of its 194 targets within 69 minutes on an
-       8-core machine that ran a layout beside it for its first 40 minutes, more than
-       the aim of about 30 minutes. Every target passed except ``coverage-report``, which
-       failed on the five cover points of the I2C watchdog tests. The report now lists
-       those points apart and passes on the same data, but the whole run was not
-       repeated, and the register file's mutants M35, M37 and M75 had not ended. The
-       ended targets took 28,936 s of processor time in all, against about 16,000 s on
-       the predecessor, so 8 idle cores need at least an hour.
+     - ``.ci/run`` on this revision took 79 minutes for its 198 targets on an 8-core
+       machine that ran a layout beside it for its first 40 minutes, more than the aim of
+       about 30 minutes. Every target passed except ``coverage-report``, which failed on
+       the five cover points of the I2C watchdog tests. The report now lists those points
+       apart and passes on the same data, but the whole run was not repeated. The
+       targets took 31,279 s of processor time in all, against about 16,000 s on the
+       predecessor, so 8 idle cores need at least an hour.
    * - I2C watchdog tests outside the coverage build
      - ``top-wd_i2c`` and ``top-wd_i2c_disabled`` hold SDA for the I2C monitor's
        2^21 cycles, two and one times, which takes 15 to 19 and 7 to 8 minutes of

@@ -255,8 +255,8 @@ the other laid-out blocks' logic. Every other figure was measured on this revisi
 | watchdog unit and proofs | 18 scenarios of every monitor at reduced bounds against the bench's own model, seeds 1 to 5; a proof (PDR, not bounded) at reduced bounds that each monitor trips exactly when its condition has held for its bound, that each recovery line is low for exactly four cycles and that each store restores until the rounds owed are paid; the accept path proved with the event number, the records owed and the lost queue | every check passes, every proof complete | `make unit-watchdog`, `make formal-watchdog`, `make formal-accept` |
 | line and branch coverage of the RTL | 98.5% of Verilator's points (1,038 of 1,054) over every unit and top-level test of the coverage build, `bz_watchdog.sv`, `bz_accept_ctrl.sv` and `bz_serializer.sv` at 100%, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
 | cover points of the test plan | 432 of 437 hit, none of the 427 points named in `doc/test_plan.rst` missing from the data; the 5 points of the I2C watchdog tests, which run from the build without coverage, listed in `dv/coverage_outside.txt` and not counted | every point hit | `make ci` (coverage-report) |
-| mutants killed | 77 of the 79 rows whose run ended killed, M09 and M86 waived with their reasons in `dv/mutants/waivers.txt`; of the rows M83 to M91 over the watchdog's and the recoveries' lines (four control and four datapath rows, M85 removed because it does not build) seven killed and M86 waived as equivalent; M35, M37 and M75 of the register file had not ended when this figure was taken | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| `make ci` run time | from a clean clone with an empty HOME on a machine of 8 cores that ran a layout beside it for its first 40 minutes: 191 of the 194 targets ended within 69 minutes (4,169 s from the first target's start), every one passed except coverage-report, which failed on the five cover points of the I2C watchdog tests that run without coverage; the report then learned to list those points apart (`dv/coverage_outside.txt`) and passes on the same data, and the whole run was not repeated | about 30 minutes | `.ci/run` |
+| mutants killed | 80 of 82 killed, M09 and M86 waived with their reasons in `dv/mutants/waivers.txt`; of the rows M83 to M91 over the watchdog's and the recoveries' lines (four control and four datapath rows, M85 removed because it does not build) seven killed and M86 waived as equivalent | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
+| `make ci` run time | from a clean clone with an empty HOME on a machine of 8 cores that ran a layout beside it for its first 40 minutes: 197 of 198 targets passed in 79 minutes (4,735 s from the first target's start to the last one's end, 31,279 s of processor time); coverage-report failed on the five cover points of the I2C watchdog tests that run without coverage, and the report then learned to list those points apart (`dv/coverage_outside.txt`) and passes on the same data; the whole run was not repeated | about 30 minutes | `.ci/run` |
 | top-level tests on more seeds | 89 of the 330 runs of the 66 top-level tests on seeds 2 to 6 run, all passed: format_vectors, half_latency and link_change among the 17 tests run on all five seeds, half_training on three; the other 241 runs were not run on this revision (`doc/known_issues.rst`). On the dead-channel mask revision all 57 tests passed on each seed | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
 | triplicated bits kept as three flops | all 4,958 bits of 546 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the watchdog's 15 registers (114 bits) among them | every bit | `make synth` |
 | synthesized size | 1,139,339 cells of which 21 are SRAM macros, 16.80 mm2 of standard cells; the watchdog 1,477 cells (synthesis of `make pnr PNR_BLOCK=bz_watchdog`); 22 minutes and 5.2 GB on a machine shared with other builds | | `make synth` |
