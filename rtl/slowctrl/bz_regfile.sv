@@ -525,8 +525,8 @@ module bz_regfile
       end
     end
 
-    // A store recovery loses the answers in flight. Once the restoring store is idle it owes
-    // none, so its count is cleared, except for a readback still waiting on the port.
+    // A store recovery loses the answers in flight. A restoring store, after its own or a grid
+    // recovery, owes none once idle, so its count is cleared but for a readback still held.
     if (wd_status_i.restoring[StoreEncoder] && ws_status_i.idle && !ws_rsp_i.valid) begin
       param_d.outstanding = OutstandingWidth'(ws_held && !bus_q.ws_req.write);
     end
