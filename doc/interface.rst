@@ -629,8 +629,9 @@ Bits     Data frame                        Control frame
 =======  ================================  =======================================
 
 The latent field holds latent k at bits 20+Wk+W-1:20+Wk for k < K and 0 above
-(`Latent width and link`_). At the reset value of SHAPE, latent k is at bits
-20+6k+5:20+6k. The idle payload is zero. The alignment payload is
+(`Latent width and link`_), or the best-choice list (`Best-choice payload`_). At
+the reset value of SHAPE, latent k is at bits 20+6k+5:20+6k. The idle payload is
+zero. The alignment payload is
 96'hBCBC_BCBC_BCBC_BCBC_BCBC_BCBC.
 The PRBS payload is 96 successive bits of PRBS-7, the first of them in bit 115. The
 generator is a 7-bit register g set to 7'h7F at the start of the PRBS frames of each
@@ -677,6 +678,59 @@ Because the CRC starts from 0, this equals the CRC of the same 56 bits with 64 z
 bits in front of them.
 
 The readout record does not depend on LINK_HALF or LATENT_BITS.
+
+Best-choice payload
+~~~~~~~~~~~~~~~~~~~
+
+TRIG_PAYLOAD selects what the latent field of a data frame carries. At its reset
+value 0 it carries the latents as described above. With TRIG_PAYLOAD 1 it carries
+the best-choice list, the N channels of the frame with the highest energy codes,
+with N = 6 on the full link and N = 2 on the half link. The list fills the field on
+both links, so no combination of settings is refused for it, and LATENTS and
+LATENT_BITS do not change it. Every other field of the frame keeps its meaning,
+because the network runs on in both payloads: the anomaly bits, the energy sum,
+suspect, throttle and CRC-8 are the same as with the latents. Control frames do not
+depend on TRIG_PAYLOAD.
+
+The energy of channel c is its 16-bit energy e after zero suppression
+(`Capture`_), the value that the energy sum adds, and 0 when DEAD_MASK masks the
+channel. It is sent as a 10-bit floating code, truncated:
+
+- an energy E below 64 has the code E;
+- otherwise, with p the position of the leading one of E (6 to 15), the code holds
+  the exponent p - 5 in bits 9:6 and the six bits of E below the leading one,
+  E[p-1:p-6], in bits 5:0.
+
+A code with exponent x > 0 and mantissa m stands for the energy (64 + m) << (x - 1).
+The code is exact below 128, never decreases as E grows, and 65,535 has the code
+703.
+
+One key decides both which channels are chosen and their order: a higher code comes
+first, and of two equal codes the lower channel number. Every frame therefore has
+exactly one list. Energies that share a code are ranked by channel number and not by
+their untruncated values, so of channels 0 to 5 at energy 128 and channel 6 at 129
+the full link sends channels 0 to 5.
+
+Entry k of the list (k = 0 the first) takes bits 16k+15:16k of the latent field,
+the channel number in bits 15:10 of the entry and its code in bits 9:0. On the full
+link entry k lies at frame bits 20+16k+15:20+16k, and on the half link entries 0 and
+1 lie at bits 35:20 and 51:36. An entry whose code is 0 is sent as 16 zero bits, so a
+frame with fewer than N channels above energy 0 ends its list with zero entries,
+and a frame without energy has an all-zero field.
+
+The latency, the slot grid and every other output are the same in both payloads. A
+frame is marked suspect in the best-choice payload for every cause that marks it with
+the latents, and also when a register of the best-choice unit that holds the slot's
+data fails parity (`Frame flags`_).
+
+TRIG_PAYLOAD is a setting, written only in the configuration state, so every frame
+in flight while it changes is suspect. The encoder selects the payload with its own
+copy of TRIG_PAYLOAD in cycle 18 of the slot, and the framer takes it from its own
+copy with the format in cycle 30 (`Latent width and link`_). Both copies follow the
+register one cycle later. A frame in flight during a change may be selected under
+one value and packed under the other. It is then suspect like every frame of the
+configuration state, and its latent field is the other payload's bits, passed
+unchanged or packed W bits apart.
 
 Training
 ~~~~~~~~
@@ -1196,8 +1250,8 @@ Register map
 ~~~~~~~~~~~~
 
 Settings (ANOMALY_MODE, LATENCY to PERIOD_LEN, DEC_DENSE_SHIFT, DEC_CONV_SHIFT,
-SHAPE, DEAD_MASK0 to DEAD_MASK7, HIST_SETUP and WATCHDOG bits 4:0) can be written only in the
-configuration state. HIST_CTRL is a command, not a setting, and is taken in both
+SHAPE, DEAD_MASK0 to DEAD_MASK7, HIST_SETUP, WATCHDOG bits 4:0 and TRIG_PAYLOAD) can be
+written only in the configuration state. HIST_CTRL is a command, not a setting, and is taken in both
 states.
 A write in the run state is refused, counted in REFUSED_WRITES and sets the REFUSED flag. A LATENCY write outside
 32 to 250 is refused in every state, counted in REFUSED_WRITES, and sets both REFUSED
@@ -1220,7 +1274,7 @@ bits ignored, is now refused for its LATENT_BITS of 7.
 Address  Name              Access  Reset    Contents
 =======  ================  ======  =======  ==============================================
 0x00     ID                RO      0xB2     block identifier
-0x01     VERSION           RO      0x07     register map version
+0x01     VERSION           RO      0x08     register map version
 0x02     CTRL              RW      0x00     bit 0 RUN (request the run state when 1,
                                             return to configuration when 0); bit 1
                                             CLEAR, write 1 to clear all event counters,
@@ -1286,6 +1340,8 @@ Address  Name              Access  Reset    Contents
 0x70     HIST_BIN0 to      RO      0        32 bits each, bin i of the frozen bank at
          HIST_BIN31                         0x70+4i (see `Reading the histogram`_)
 0xF0     HIST_EXCLUDED     RO      0        32 bits, EXCLUDED of the frozen bank
+0xF4     TRIG_PAYLOAD      RW      0x00     bit 0, 0 the latents, 1 the best-choice list
+                                            (see `Best-choice payload`_)
 =======  ================  ======  =======  ==============================================
 
 Fields not listed read as 0. Writes of read-only registers are ignored and not
@@ -1320,6 +1376,10 @@ used for the slot fails parity, when a capture register holding the slot fails
 parity, or when the block is in the configuration state in any cycle from the
 slot's phase 0 to cycle 8.
 
+While TRIG_PAYLOAD selects the best-choice list, the suspect bit is also set when a
+register of the best-choice unit fails parity while it holds the slot's energies,
+codes or list. While it selects the latents, those registers set nothing.
+
 While the decoder is enabled, the suspect bit is also set when a decoder word used
 for the slot fails parity (EW, EB, TW, TB or RTHR), when a decoder datapath register
 holding the slot's data fails parity, including the registers that carry its
@@ -1343,7 +1403,9 @@ Index  Counter                 Counts
 4      BUFFER_UNCORRECTABLE    data records with an uncorrectable data or metadata word
 5      PARITY_HITS             cycles with a parity hit in an encoder working word, a
                                datapath register outside the decoder, a local select
-                               copy outside the decoder, or the encoder's store
+                               copy outside the decoder, or the encoder's store; a hit
+                               in the best-choice unit counts only in a cycle in which
+                               the encoder's copy of TRIG_PAYLOAD selects the list
 6      SUSPECT_FRAMES          data frames sent with suspect set
 7      FC_CORRECTED            fast-command bytes with a corrected single error
 8      FC_UNCORRECTABLE        fast-command bytes with a double error
@@ -1453,6 +1515,8 @@ SHAPE with stride 1 and over two      no change, REFUSED_WRITES, REFUSED, SHAPE_
 filters, LATENT_BITS 5 to 7, or more
 latent bits than the link's field,
 in the configuration state
+best-choice register parity hit       list selected: slot suspect, PARITY_HITS, PARITY;
+                                      latents selected: nothing
 parity hit in a word the shape does   none, the word is not checked
 not read
 full derandomizer                     accept dropped, empty record, DROPPED_ACCEPTS, DROP
@@ -1522,6 +1586,11 @@ ANOMALY_MODE write and a run request             the request waits for DEC_SWEPT
 SHAPE write and a frame in flight                the frame keeps the format that SHAPE held in
                                                  cycle 29 of its slot for all four words, and
                                                  is suspect
+TRIG_PAYLOAD write and a frame in flight         the frame is suspect; its field is selected
+                                                 by the value in cycle 17 and packed by the
+                                                 value in cycle 29 of its slot
+channels with equal codes                        the lower channel number comes first, also
+                                                 across the four words of a frame
 histogram swap and an update in flight           the update writes the bank it read, which
                                                  is now frozen, by phase 3 of the swap's slot
 snapshot swap, host swap and a setting change    one swap, HIST_SEQ increments once
@@ -1573,7 +1642,8 @@ locks again, the crossing, period and event numbers start from 0, registers take
 their reset values, and the block is in the configuration state. Within one scrub
 round the working copy holds the golden words again. SHAPE is back at the full
 link and six-bit latents, so a half-link module needs the set-up of
-`Set-up of a half-link module`_ again. The histogram starts as after a reset (`Banks and swaps`_).
+`Set-up of a half-link module`_ again. TRIG_PAYLOAD is back at the latents. The
+histogram starts as after a reset (`Banks and swaps`_).
 
 A hard reset also resets the watchdog, which no recovery does. WATCHDOG returns to
 0x1F with TAG_UNSYNC and RESTORING clear, so every monitor is enabled from the first

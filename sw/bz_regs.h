@@ -46,6 +46,7 @@
 #define BZ_REG_HIST_SEQ 0x6Fu
 #define BZ_REG_HIST_BIN(i) (0x70u + 4u * (unsigned)(i))
 #define BZ_REG_HIST_EXCLUDED 0xF0u
+#define BZ_REG_TRIG_PAYLOAD 0xF4u
 
 /* counters 0 to 21 from 0x20, 22 to 24 from 0x5C, 25 and 26 from 0x6A */
 #define BZ_REG_COUNTER(i) \
@@ -57,7 +58,7 @@
 
 /* identification values */
 #define BZ_ID_VALUE 0xB2u
-#define BZ_VERSION_VALUE 0x07u
+#define BZ_VERSION_VALUE 0x08u
 
 /* reset values */
 #define BZ_CTRL_RESET 0x00u
@@ -179,6 +180,18 @@
 #define BZ_ANOMALY_MODE_REG_MASK 0x0Fu
 #define BZ_DEC_DENSE_SHIFT_MASK 0x1Fu
 #define BZ_DEC_CONV_SHIFT_MASK 0x1Fu
+#define BZ_TRIG_PAYLOAD_MASK 0x01u
+#define BZ_TRIG_PAYLOAD_LATENTS 0x00u
+#define BZ_TRIG_PAYLOAD_BEST 0x01u
+
+/* best-choice list: entry k at bits 16k+15:16k of the latent field */
+#define BZ_BEST_ENTRIES_FULL 6u
+#define BZ_BEST_ENTRIES_HALF 2u
+#define BZ_BEST_ENTRY_CODE_MASK 0x03FFu
+#define BZ_BEST_ENTRY_CHANNEL_SHIFT 10u
+#define BZ_BEST_ENTRY_CHANNEL_MASK 0xFC00u
+#define BZ_BEST_CODE_EXP_SHIFT 6u
+#define BZ_BEST_CODE_MANT_MASK 0x3Fu
 
 /* parameter load and readback */
 #define BZ_PARAM_ADDR_MASK 0x1FFFu

@@ -86,13 +86,55 @@ package bz_pkg;
       conv_filters: '1
   };
 
+  // TRIG_PAYLOAD, what the frame's latent field carries
+  typedef enum logic {
+    PayloadLatents = 1'b0,
+    PayloadBest = 1'b1
+  } trig_payload_e;
+
   // trigger frame format, sampled by the framer once per slot
   typedef struct packed {
+    logic payload;
     logic link_half;
     logic [LatentBitsWidth-1:0] latent_bits;
   } bz_trig_format_t;
 
-  localparam bz_trig_format_t TrigFormatReset = '{link_half: 1'b0, latent_bits: '0};
+  localparam bz_trig_format_t TrigFormatReset = '{
+      payload: PayloadLatents,
+      link_half: 1'b0,
+      latent_bits: '0
+  };
+
+  // best-choice list: the channels with the highest energy codes, highest first
+  localparam int unsigned ChannelWidth = 6;
+  localparam int unsigned BestCodeWidth = 10;
+  localparam int unsigned BestExpWidth = 4;
+  localparam int unsigned BestMantWidth = 6;
+  localparam int unsigned BestEntries = 6;
+  localparam int unsigned BestEntriesHalf = 2;
+  localparam int unsigned BestKeyWidth = BestCodeWidth + ChannelWidth;
+
+  // an entry is 16 zero bits when its code is 0
+  typedef struct packed {
+    logic [ChannelWidth-1:0] channel;
+    logic [BestCodeWidth-1:0] code;
+  } bz_best_entry_t;
+
+  localparam int unsigned BestEntryWidth = $bits(bz_best_entry_t);
+  typedef bz_best_entry_t [BestEntries-1:0] bz_best_list_t;
+
+  // 10-bit floating code of a 16-bit energy, truncated: below 64 the energy itself, above
+  // it the leading-one position less 5 in bits 9:6 and the six bits below the leading one
+  function automatic logic [BestCodeWidth-1:0] best_code(input logic [EnergyWidth-1:0] energy);
+    logic [BestCodeWidth-1:0] code;
+    code = BestCodeWidth'(energy);
+    for (int p = BestMantWidth; p < EnergyWidth; p++) begin
+      if (energy[p]) begin
+        code = {BestExpWidth'(p - (BestMantWidth - 1)), BestMantWidth'(energy >> (p - BestMantWidth))};
+      end
+    end
+    return code;
+  endfunction
 
   // counts in use, the first count + 1 bits set for a count stored minus one
   function automatic logic [NumLatents-1:0] in_use_mask(input logic [LatentCountWidth-1:0] count);
@@ -447,7 +489,7 @@ package bz_pkg;
   localparam int unsigned RegDataWidth = 8;
   localparam logic [3:0] I2cAddrBase = 4'b1001;
   localparam logic [7:0] IdValue = 8'hB2;
-  localparam logic [7:0] VersionValue = 8'h07;
+  localparam logic [7:0] VersionValue = 8'h08;
   localparam logic [7:0] RegId = 8'h00;
   localparam logic [7:0] RegVersion = 8'h01;
   localparam logic [7:0] RegCtrl = 8'h02;
@@ -490,6 +532,7 @@ package bz_pkg;
   localparam logic [7:0] RegHistBin = 8'h70;
   localparam logic [7:0] RegHistExcluded = RegHistBin + 8'(4 * HistBins);
   localparam logic [7:0] RegHistLast = RegHistExcluded + 8'd3;
+  localparam logic [7:0] RegTrigPayload = 8'hF4;
   localparam int unsigned HistCtrlSwapBit = 0;
   localparam int unsigned HistUncorrectableBit = 31;
 
@@ -627,6 +670,7 @@ package bz_pkg;
     logic [NumChannels-1:0] dead_mask;
     bz_hist_setup_t hist_setup;
     logic [NumMonitors-1:0] watchdog;
+    logic trig_payload;
   } bz_cfg_t;
 
   // the decoder runs when any anomaly bit uses the reconstruction error
@@ -776,7 +820,8 @@ package bz_pkg;
     logic [NumStores-1:0] restoring;
   } bz_wd_status_t;
 
-  // encoder result to trigger framer
+  // encoder result to trigger framer; latents holds the best-choice list, entry k at bits
+  // 16k+15:16k, while the encoder's copy of TRIG_PAYLOAD selects it
   typedef struct packed {
     logic valid;
     logic present;

@@ -105,7 +105,7 @@ puts "placed $placed macros"
 # edge, both within that column's channel. Control, metadata and the check columns' read
 # data use the channel of the check pair.
 # The bit ranges follow the packed layouts of lb_wr_t and rd_rsp_t in bz_pkg: data column
-# c is lb_wr_i[64c +: 64] and rd_rsp_o[24 + 64c +: 64]. They are checked against the
+# c is lb_wr_i[64c +: 64] and rd_rsp_o[26 + 64c +: 64]. They are checked against the
 # block's ports below: every bit named here must be a port bit, and every port bit must
 # be in exactly one region, so a changed port width stops the flow. The one exception is
 # events_o, whose width is read from the block (see port_width).
@@ -156,14 +156,14 @@ for { set column 0 } { $column < 3 } { incr column } {
   set pair [lsearch -exact $pair_order $column]
   set low [expr {64 * $column}]
   constrain_pins [bits lb_wr_i $low [expr {$low + 63}]] left $pair
-  constrain_pins [bits rd_rsp_o [expr {24 + $low}] [expr {24 + $low + 63}]] right $pair
+  constrain_pins [bits rd_rsp_o [expr {26 + $low}] [expr {26 + $low + 63}]] right $pair
 }
 
 set pair [lsearch -exact $pair_order check]
-constrain_pins [concat clk_i [bits rst_ni 0 2] [bits slot_i 0 47] [bits lb_wr_i 192 202] \
-  [bits lb_meta_wr_i 0 25] [bits rd_req_i 0 8]] left $pair
+constrain_pins [concat clk_i [bits rst_ni 0 2] [bits grid_rst_ni 0 2] [bits read_rst_ni 0 2] \
+  [bits slot_i 0 47] [bits lb_wr_i 192 202] [bits lb_meta_wr_i 0 26] [bits rd_req_i 0 8]] left $pair
 set events [bits events_o 0 [expr {[port_width events_o] - 1}]]
-constrain_pins [concat [bits rd_rsp_o 0 23] [bits rd_rsp_o 216 234] $events] right $pair
+constrain_pins [concat [bits rd_rsp_o 0 25] [bits rd_rsp_o 218 236] $events] right $pair
 
 set unplaced {}
 foreach bterm [$block getBTerms] {
