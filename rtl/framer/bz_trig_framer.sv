@@ -162,7 +162,11 @@ module bz_trig_framer
       .clk_i,
       .rst_ni,
       .en_i      (1'b1),
-      .d_i       ('{link_half: cfg_i.shape.link_half, latent_bits: cfg_i.shape.latent_bits}),
+      .d_i       ('{
+          payload: cfg_i.trig_payload,
+          link_half: cfg_i.shape.link_half,
+          latent_bits: cfg_i.shape.latent_bits
+      }),
       .q_o       (format_q),
       .mismatch_o(mismatch[6])
   );

@@ -87,7 +87,8 @@ module bz_regfile
       shape: ShapeReset,
       dead_mask: '0,
       hist_setup: HistSetupReset,
-      watchdog: WatchdogReset
+      watchdog: WatchdogReset,
+      trig_payload: PayloadLatents
   };
 
   // Parameter address and readback register. Each store answers its own readbacks in

@@ -29,7 +29,8 @@ module tb_slowctrl;
       shape: 15'h07FF,
       dead_mask: '0,
       hist_setup: 7'h40,
-      watchdog: 5'h1F
+      watchdog: 5'h1F,
+      trig_payload: 1'b0
   };
   localparam int unsigned Rates[3] = '{100, 400, 1000};
   localparam logic [6:0] OtherAddrs[5] = '{7'h48, 7'h4C, 7'h4F, 7'h50, 7'h2D};
