@@ -113,6 +113,8 @@ package bz_pkg;
   localparam int unsigned BestEntries = 6;
   localparam int unsigned BestEntriesHalf = 2;
   localparam int unsigned BestKeyWidth = BestCodeWidth + ChannelWidth;
+  // cycles from a word's codes to the running list that includes it
+  localparam int unsigned BestSelectLatency = 3;
 
   // an entry is 16 zero bits when its code is 0
   typedef struct packed {
