@@ -1,31 +1,35 @@
 module bz_capture
   import bz_pkg::*;
 (
-    input  logic                                            clk_i,
-    input  logic           [             2:0]               rst_ni,
-    input  logic                                            fe_valid_i,
-    input  logic                                            fe_first_i,
-    input  logic           [ FeDataWidth-1:0]               fe_data_i,
-    input  bz_slot_t                                        slot_i,
-    input  logic                                            tag_unsync_i,
+    input  logic                                               clk_i,
+    input  logic           [             2:0]                  rst_ni,
+    input  logic                                               fe_valid_i,
+    input  logic                                               fe_first_i,
+    input  logic           [ FeDataWidth-1:0]                  fe_data_i,
+    input  bz_slot_t                                           slot_i,
+    input  logic                                               tag_unsync_i,
     // the histogram setting is not used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bz_cfg_t                                         cfg_i,
+    input  bz_cfg_t                                            cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bz_param_wr_t                                    param_wr_i,
-    output bz_param_hit_t                                   param_hit_o,
-    output logic           [LanesPerWord-1:0][ActWidth-1:0] act_o,
-    output logic           [  PhaseWidth-1:0]               act_quarter_o,
-    output logic                                            act_valid_o,
-    output logic                                            act_suspect_o,
-    output logic           [EsumRawWidth-1:0]               esum_o,
-    output logic                                            esum_valid_o,
-    output logic                                            esum_suspect_o,
-    output logic                                            framing_valid_o,
-    output logic                                            framing_ok_o,
-    output bz_lb_wr_t                                       lb_wr_o,
-    output bz_lb_meta_wr_t                                  lb_meta_wr_o,
-    output bz_events_t                                      events_o
+    input  bz_param_wr_t                                       param_wr_i,
+    output bz_param_hit_t                                      param_hit_o,
+    output logic           [LanesPerWord-1:0][   ActWidth-1:0] act_o,
+    output logic           [  PhaseWidth-1:0]                  act_quarter_o,
+    output logic                                               act_valid_o,
+    output logic                                               act_suspect_o,
+    output logic           [EsumRawWidth-1:0]                  esum_o,
+    output logic                                               esum_valid_o,
+    output logic                                               esum_suspect_o,
+    output logic           [LanesPerWord-1:0][EnergyWidth-1:0] energy_o,
+    output logic           [LanesPerWord-1:0]                  energy_dead_o,
+    output logic           [  PhaseWidth-1:0]                  energy_quarter_o,
+    output logic                                               energy_valid_o,
+    output logic                                               framing_valid_o,
+    output logic                                               framing_ok_o,
+    output bz_lb_wr_t                                          lb_wr_o,
+    output bz_lb_meta_wr_t                                     lb_meta_wr_o,
+    output bz_events_t                                         events_o
 );
 
   localparam int unsigned LaneIndexWidth = $clog2(LanesPerWord);
@@ -577,6 +581,11 @@ module bz_capture
   assign act_suspect_o = side5_q.valid && act_suspect_now;
   assign esum_valid_o = meta_pending_q[0];
   assign esum_suspect_o = esum_valid_o && esum_error;
+
+  assign energy_o = lane_energy;
+  assign energy_dead_o = energy_dead;
+  assign energy_quarter_o = side2_q.quarter;
+  assign energy_valid_o = side2_q.valid;
 
   assign lb_wr_o.valid = side4_q.valid;
   assign lb_wr_o.row = side4_q.row;

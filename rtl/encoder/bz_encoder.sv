@@ -87,6 +87,10 @@ module bz_encoder
   logic [EsumRawWidth-1:0] esum_raw;
   logic esum_valid;
   logic esum_suspect;
+  logic [LanesPerWord-1:0][EnergyWidth-1:0] energy;
+  logic [LanesPerWord-1:0] energy_dead;
+  logic [PhaseWidth-1:0] energy_quarter;
+  logic energy_valid;
   logic framing_valid;
   logic framing_ok;
   bz_param_hit_t capture_hit;
@@ -111,28 +115,32 @@ module bz_encoder
   );
 
   bz_capture u_capture (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .fe_valid_i     (fe_valid_i),
-      .fe_first_i     (fe_first_i),
-      .fe_data_i      (fe_data_i),
-      .slot_i         (slot_i),
-      .tag_unsync_i   (wd_i.tag_unsync),
-      .cfg_i          (cfg_i),
-      .param_wr_i     (param_wr_i),
-      .param_hit_o    (capture_hit),
-      .act_o          (act),
-      .act_quarter_o  (act_quarter),
-      .act_valid_o    (act_valid),
-      .act_suspect_o  (act_suspect),
-      .esum_o         (esum_raw),
-      .esum_valid_o   (esum_valid),
-      .esum_suspect_o (esum_suspect),
-      .framing_valid_o(framing_valid),
-      .framing_ok_o   (framing_ok),
-      .lb_wr_o        (lb_wr_o),
-      .lb_meta_wr_o   (lb_meta_wr_o),
-      .events_o       (capture_events)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fe_valid_i      (fe_valid_i),
+      .fe_first_i      (fe_first_i),
+      .fe_data_i       (fe_data_i),
+      .slot_i          (slot_i),
+      .tag_unsync_i    (wd_i.tag_unsync),
+      .cfg_i           (cfg_i),
+      .param_wr_i      (param_wr_i),
+      .param_hit_o     (capture_hit),
+      .act_o           (act),
+      .act_quarter_o   (act_quarter),
+      .act_valid_o     (act_valid),
+      .act_suspect_o   (act_suspect),
+      .esum_o          (esum_raw),
+      .esum_valid_o    (esum_valid),
+      .esum_suspect_o  (esum_suspect),
+      .energy_o        (energy),
+      .energy_dead_o   (energy_dead),
+      .energy_quarter_o(energy_quarter),
+      .energy_valid_o  (energy_valid),
+      .framing_valid_o (framing_valid),
+      .framing_ok_o    (framing_ok),
+      .lb_wr_o         (lb_wr_o),
+      .lb_meta_wr_o    (lb_meta_wr_o),
+      .events_o        (capture_events)
   );
 
   // Framing verdict for the watchdog, registered apart from the side-band so that an upset
@@ -276,6 +284,50 @@ module bz_encoder
 
   assign hist_score_o = '{valid: score_valid, score: score};
 
+  // Own copy of TRIG_PAYLOAD, which picks the field of the alignment entry. With the latents
+  // selected the best-choice unit runs on, and nothing it reports is flagged or counted.
+  logic payload_q;
+  logic payload_mismatch;
+  logic best_selected;
+
+  bz_tmr_reg #(
+      .T         (logic),
+      .ResetValue(PayloadLatents)
+  ) u_payload (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (cfg_i.trig_payload),
+      .q_o       (payload_q),
+      .mismatch_o(payload_mismatch)
+  );
+
+  assign best_selected = payload_q == PayloadBest;
+
+  // best-choice list
+  bz_best_list_t best_list;
+  logic best_take;
+  logic best_list_error;
+  logic best_parity_hit;
+  logic best_mismatch;
+
+  // the phase copy reads 1 before lock, so the take waits for lock
+  assign best_take = phase_q == PhaseScore && slot_i.locked;
+
+  bz_best_choice u_best (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .energy_i    (energy),
+      .dead_i      (energy_dead),
+      .quarter_i   (energy_quarter),
+      .valid_i     (energy_valid),
+      .take_i      (best_take),
+      .list_o      (best_list),
+      .list_error_o(best_list_error),
+      .parity_hit_o(best_parity_hit),
+      .mismatch_o  (best_mismatch)
+  );
+
   // Alignment delay. The result of a slot is written in cycle 18 and read in cycle 30, the
   // same phase, so three entries used in turn hold the three slots in between.
   result_t score_result;
@@ -288,8 +340,12 @@ module bz_encoder
   result_t request_result;
   logic request_error;
 
-  assign score_result = '{latents: score_latents, anomaly: anomaly, esum: esum};
-  assign align_step   = phase_q == PhaseScore;
+  assign score_result = '{
+          latents: best_selected ? best_list : score_latents,
+          anomaly: anomaly,
+          esum: esum
+      };
+  assign align_step = phase_q == PhaseScore;
 
   for (genvar i = 0; i < AlignEntries; i++) begin : g_align
     bz_par_reg #(
@@ -430,6 +486,7 @@ module bz_encoder
       records_updated[EntryLatents].suspect = 1'b1;
     end
     if (score_valid && score_suspect) records_updated[EntryScore].suspect = 1'b1;
+    if (best_take && best_selected && best_list_error) records_updated[EntryScore].suspect = 1'b1;
     if (decoder_suspect) records_updated[EntryDecoder].suspect = 1'b1;
     if (pair_hit) records_updated[EntryRequest].suspect = 1'b1;
 
@@ -501,10 +558,11 @@ module bz_encoder
   always_comb begin
     events_o = capture_events | conv_events | dense_events | scorer_events;
     events_o.parity_hit = events_o.parity_hit || (latents_valid && esum_held_error[esum_pointer_q]) ||
-        pair_hit || (request && (request_error || anomaly_error));
+        pair_hit || (request && (request_error || anomaly_error)) ||
+        (best_selected && best_parity_hit);
     events_o.tmr_mismatch = events_o.tmr_mismatch || esum_pointer_mismatch ||
         align_pointer_mismatch || run_count_mismatch || records_mismatch || hit_mismatch ||
-        phase_mismatch || verdict_mismatch;
+        phase_mismatch || verdict_mismatch || payload_mismatch || best_mismatch;
   end
 
 `ifndef SYNTHESIS
@@ -581,6 +639,29 @@ module bz_encoder
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
       request |-> $past(hist_score_o.valid, ScoreToRequest));
   /* verilator lint_on TICKCOUNT */
+
+  // the request carries the field written in cycle 18, the latents or the list
+  /* verilator lint_off TICKCOUNT */
+  a_request_latents :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      request && !request_error && $past(align_step && !best_selected, ScoreToRequest) |->
+      trig_req_o.latents == $past(score_latents, ScoreToRequest));
+
+  a_request_best_list :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      request && !request_error && $past(align_step && best_selected, ScoreToRequest) |->
+      trig_req_o.latents == $past(best_list, ScoreToRequest));
+
+  a_best_error_suspect :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      request && $past(best_take && best_selected && best_list_error, ScoreToRequest) |->
+      trig_req_o.suspect);
+  /* verilator lint_on TICKCOUNT */
+
+  // TRIG_PAYLOAD is a setting, so the copy changes only in the configuration state
+  a_payload_in_configuration :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      payload_q != $past(payload_q) && $past(rst_ni == 3'b111, 2) |-> !$past(cfg_i.run, 2));
 
   a_anomaly_loaded_before_request :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)

@@ -7,7 +7,7 @@ module bz_trig_framer
     input  logic                       clk_i,
     input  logic       [          2:0] rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    // the framer acts on link resets only, and reads only the training lengths
+    // the framer acts on link resets only, and reads the training lengths and the format
     input  cmd_t                       cmd_i,
     input  bz_cfg_t                    cfg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -276,10 +276,17 @@ module bz_trig_framer
       head.kind = trig_req_i.anomaly;
       tail.esum = trig_req_i.esum;
       tail.suspect = trig_req_i.suspect;
-      // one-hot select over the widths, a refused code leaves the field empty
-      for (int unsigned c = 0; c < NumLatentCodes; c++) begin
-        if (format_q.latent_bits == LatentBitsWidth'(c)) begin
-          field |= format_q.link_half ? PayloadWidth'(half_fields[c]) : full_fields[c];
+      // The best-choice list is passed as it comes, entries 0 and 1 alone on the half link.
+      // Only the latents are packed, by a one-hot select over the widths in which a refused
+      // code leaves the field empty.
+      if (format_q.payload == PayloadBest) begin
+        field = format_q.link_half ?
+            PayloadWidth'(trig_req_i.latents[HalfPayloadWidth-1:0]) : trig_req_i.latents;
+      end else begin
+        for (int unsigned c = 0; c < NumLatentCodes; c++) begin
+          if (format_q.latent_bits == LatentBitsWidth'(c)) begin
+            field |= format_q.link_half ? PayloadWidth'(half_fields[c]) : full_fields[c];
+          end
         end
       end
     end else if (upcoming_q.mode == TrainAlign) begin
@@ -474,6 +481,21 @@ module bz_trig_framer
   a_format_in_configuration :
   assert property (@(posedge clk_i) disable iff (!assert_rst_n)
       format_q != $past(format_q) |-> !$past(cfg_i.run, 2));
+
+  // latent field of a data frame
+  a_best_full_unchanged :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      trig_req_i.valid && data_frame && format_q.payload == PayloadBest && !format_q.link_half |->
+      field == trig_req_i.latents);
+
+  a_best_half_low_entries :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      trig_req_i.valid && data_frame && format_q.payload == PayloadBest && format_q.link_half |->
+      field == PayloadWidth'(trig_req_i.latents[HalfPayloadWidth-1:0]));
+
+  a_half_field_narrow :
+  assert property (@(posedge clk_i) disable iff (!assert_rst_n)
+      format_q.link_half |-> field[PayloadWidth-1:HalfPayloadWidth] == '0);
 
   a_format_per_frame :
   assert property (@(posedge clk_i) disable iff (!assert_rst_n)

@@ -278,6 +278,7 @@ module bz_regfile
         RegHistSetup: read_data = RegDataWidth'(cfg_q.hist_setup);
         RegHistLastSetup: read_data = RegDataWidth'(hist_rsp_i.last_setup);
         RegHistSeq: read_data = hist_rsp_i.seq;
+        RegTrigPayload: read_data = RegDataWidth'(cfg_q.trig_payload);
         RegWatchdog:
         read_data = RegDataWidth'({|wd_status_i.restoring, wd_status_i.unsync, cfg_q.watchdog});
         default: if (is_dead_mask) read_data = cfg_q.dead_mask[mask_row*GridSize+:GridSize];
@@ -414,6 +415,11 @@ module bz_regfile
         RegHistSetup: begin
           setting_write = 1'b1;
           if (!cfg_q.run) cfg_d.hist_setup = bz_hist_setup_t'(wdata[HistSetupWidth-1:0]);
+        end
+
+        RegTrigPayload: begin
+          setting_write = 1'b1;
+          if (!cfg_q.run) cfg_d.trig_payload = wdata[0];
         end
 
         // bits 6:5 show state and ignore writes
@@ -668,7 +674,8 @@ module bz_regfile
         cfg_o.shape,
         cfg_o.dead_mask,
         cfg_o.hist_setup,
-        cfg_o.watchdog
+        cfg_o.watchdog,
+        cfg_o.trig_payload
       }
   ));
 
@@ -823,6 +830,16 @@ module bz_regfile
   assert property (@(posedge clk_i) disable iff (!rst_n)
       write_valid && addr == RegWatchdog && !cfg_q.run |=>
       cfg_o.watchdog == $past(wdata[NumMonitors-1:0]) && !events_o.refused_write);
+
+  trig_payload_taken_in_configuration :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      write_valid && addr == RegTrigPayload && !cfg_q.run |=>
+      cfg_o.trig_payload == $past(wdata[0]) && !events_o.refused_write);
+
+  trig_payload_refused_in_run :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      write_valid && addr == RegTrigPayload && cfg_q.run |=>
+      events_o.refused_write && $stable(cfg_o.trig_payload));
 
   watchdog_refused_in_run :
   assert property (@(posedge clk_i) disable iff (!rst_n)

@@ -37,6 +37,7 @@ module tb_encoder;
     int act[NumChannels];
     int shape;
     int width;
+    logic [95:0] best;
   } expect_t;
 
   // what the decoder stand-in answers for a slot
@@ -132,6 +133,9 @@ module tb_encoder;
   int shape_width = LatentWidth;
   int shape_index = -1;
 
+  // DEAD_MASK of the reference, set ahead of the cfg change that goes with it
+  logic [NumChannels-1:0] model_dead_mask = '0;
+
   function automatic longint round_shift(input longint value, input int shift);
     if (shift == 0) return value;
     return (value + (64'sd1 <<< (shift - 1))) >>> shift;
@@ -143,11 +147,49 @@ module tb_encoder;
     return value;
   endfunction
 
+  // 10-bit energy code: below 64 the energy, above it the exponent p - 5 over the six bits
+  // under the leading one at p
+  function automatic int energy_code(input longint energy);
+    int p;
+    if (energy < 64) return int'(energy);
+    p = 15;
+    while (!energy[p]) p--;
+    return ((p - 5) << 6) | int'((energy >> (p - 6)) & 63);
+  endfunction
+
+  // Best-choice list: the six highest codes, of equal codes the lower channel first. The
+  // search takes a channel only over a strictly higher code, and it runs up from channel 0.
+  function automatic logic [95:0] best_list(input longint energy[NumChannels]);
+    logic [95:0] list;
+    bit taken[NumChannels];
+    list = '0;
+    taken = '{default: 1'b0};
+    for (int k = 0; k < 6; k++) begin
+      int pick;
+      int pick_code;
+      pick = -1;
+      pick_code = 0;
+      for (int c = 0; c < NumChannels; c++) begin
+        if (!taken[c] && energy_code(energy[c]) > pick_code) begin
+          pick = c;
+          pick_code = energy_code(energy[c]);
+        end
+      end
+      if (pick >= 0) begin
+        taken[pick] = 1'b1;
+        list[16*k+:16] = {6'(pick), 10'(pick_code)};
+      end
+    end
+    return list;
+  endfunction
+
   // the whole chain from samples to the request fields
   function automatic expect_t model(input frame_t x);
     expect_t result;
     longint energy;
     longint energy_sum;
+    longint live_energy[NumChannels];
+    longint own_act[NumChannels];
     longint act[NumChannels];
     longint h[DenseInputs];
     longint score;
@@ -159,8 +201,42 @@ module tb_encoder;
       d = clamp(x[c] - pedestal[c], 0, 4095);
       energy = clamp((d * gain[c]) >>> GainShift, 0, 65535);
       if (energy < zs_threshold[c]) energy = 0;
-      energy_sum += energy;
-      act[c] = clamp(round_shift(energy * scale, cfg.act_shift), 0, 255);
+      live_energy[c] = model_dead_mask[c] ? 0 : energy;
+      energy_sum += live_energy[c];
+      own_act[c] = clamp(round_shift(energy * scale, cfg.act_shift), 0, 255);
+    end
+    result.best = best_list(live_energy);
+
+    // a masked channel takes the rounded mean of its live neighbors' own activations
+    for (int c = 0; c < NumChannels; c++) begin
+      act[c] = own_act[c];
+      if (model_dead_mask[c]) begin
+        longint sum;
+        int live;
+        int row;
+        int column;
+        sum = 0;
+        live = 0;
+        row = c / GridSize;
+        column = c % GridSize;
+        if (row > 0 && !model_dead_mask[c-GridSize]) begin
+          sum += own_act[c-GridSize];
+          live++;
+        end
+        if (row < GridSize - 1 && !model_dead_mask[c+GridSize]) begin
+          sum += own_act[c+GridSize];
+          live++;
+        end
+        if (column > 0 && !model_dead_mask[c-1]) begin
+          sum += own_act[c-1];
+          live++;
+        end
+        if (column < GridSize - 1 && !model_dead_mask[c+1]) begin
+          sum += own_act[c+1];
+          live++;
+        end
+        act[c] = (live == 0) ? 0 : (2 * sum + live) / (2 * live);
+      end
       result.act[c] = int'(act[c]);
     end
 
@@ -463,15 +539,25 @@ module tb_encoder;
     end
   end
 
-  // expected requests, and the cycles with the run flag low
+  // expected requests, the cycles with the run flag low and those with the list selected
   expect_t expected[$];
   int run_low_cycles[$];
+  bit best_cycles[int];
+  int unsigned best_compared = 0;
+  int unsigned best_masked = 0;
+  int unsigned best_short = 0;
+  int unsigned best_tied = 0;
+  int unsigned latents_masked = 0;
   int unsigned requests = 0;
   int unsigned present_checked = 0;
   int unsigned suspect_seen = 0;
   int bad_word_from = -1;
   int bad_word_to = -1;
   int align_upset = -1;
+  int best_upset = -1;
+  int latents_upset = -1;
+  int unsigned best_upset_hits = 0;
+  int unsigned latents_upset_hits = 0;
   int esum_upset = -1;
   int pair_upset = -1;
   int anomaly_upset = -1;
@@ -527,11 +613,50 @@ module tb_encoder;
     return x;
   endfunction
 
+  // frames for the best-choice list: a few channels above 0, or every channel at full scale
+  // so that many energies saturate and share one code
+  function automatic frame_t sparse_frame(input int channels);
+    frame_t x;
+    x = '{default: 0};
+    for (int i = 0; i < channels; i++) x[$urandom_range(NumChannels - 1)] = $urandom_range(4095);
+    return x;
+  endfunction
+
+  function automatic frame_t full_frame();
+    frame_t x;
+    x = '{default: 4095};
+    return x;
+  endfunction
+
+  function automatic frame_t best_frame(input int s);
+    case (s % 4)
+      0: return sparse_frame(s % 9);
+      1: return full_frame();
+      default: return random_frame(50);
+    endcase
+  endfunction
+
+  // TRIG_PAYLOAD and DEAD_MASK as the register file changes them: the run flag low for one
+  // cycle, then the new values with the run flag high again, from the next slot's first word
+  task automatic set_payload_and_mask(input bit payload, input logic [NumChannels-1:0] mask);
+    model_dead_mask = mask;
+    cfg.run = 1'b0;
+    fork
+      begin
+        @(negedge clk);
+        cfg.run = 1'b1;
+        cfg.trig_payload = payload;
+        cfg.dead_mask = mask;
+      end
+    join_none
+  endtask
+
   // Request monitor, sampling at the rising edge because the request follows the slot grid
   // inputs. The run flag is logged in the same block ahead of the check, because a low flag
   // in the request cycle itself (cycle 30) must count and a separate block may run later.
   always @(posedge clk) begin
     if (!cfg.run) run_low_cycles.push_back(cycle);
+    if (cfg.trig_payload) best_cycles[cycle] = 1'b1;
     if (trig_req.valid) begin
       requests++;
       if (!hist_scores.exists(slot_of(cycle, RequestCycle))) begin
@@ -546,6 +671,8 @@ module tb_encoder;
         bit suspect;
         bit suspect_known;
         bit unsync_only;
+        bit best;
+        logic [NumLatents*LatentWidth-1:0] latents;
         bit [NumThresholds-1:0] expected_anomaly;
         item  = expected.pop_front();
         // thresholds change only with the run flag low, so a slot that sees the change is suspect
@@ -571,6 +698,11 @@ module tb_encoder;
 
         // an upset in an alignment entry is seen by the next read of that entry
         if (align_upset >= 0 && cycle >= align_upset && cycle <= align_upset + 11) suspect = 1'b1;
+        // the lists held by the best-choice unit at an upset are those of the next three takes,
+        // and with the latents selected the unit flags nothing
+        if (best_upset >= 0 && word3 + 18 >= best_upset && word3 + 18 <= best_upset + 11) begin
+          suspect = 1'b1;
+        end
         if (esum_upset >= 0 && esum_upset > word3 + 6 && esum_upset <= word3 + 13) suspect = 1'b1;
         if (pair_upset >= 0 && cycle == pair_upset + 1) suspect = 1'b1;
         if (anomaly_upset >= 0 && cycle == anomaly_upset) suspect = 1'b1;
@@ -617,9 +749,33 @@ module tb_encoder;
             shape_compared[item.shape]++;
           end
           scores_seen.push_back(item.score);
+
+          // the encoder's copy takes TRIG_PAYLOAD in cycle 17 and selects with it in cycle 18,
+          // and with the list selected the latents are checked at the decoder's input
+          best = best_cycles.exists(word3 + 17);
+          if (best) begin
+            check(trig_req.latents == item.best, $sformatf(
+                  "slot %0d best-choice list %h, expected %h", item.slot, trig_req.latents,
+                  item.best));
+            best_compared++;
+            if (cfg.dead_mask != '0) best_masked++;
+            if (item.best[95:80] == '0) best_short++;
+            for (int k = 1; k < 6; k++) begin
+              if (item.best[16*k+:10] != '0 && item.best[16*k+:10] == item.best[16*(k-1)+:10]) begin
+                best_tied++;
+                break;
+              end
+            end
+            latents = latents_seen[item.slot];
+          end else begin
+            check(latents_seen[item.slot] == trig_req.latents, $sformatf(
+                  "slot %0d decoder latents differ from the request's", item.slot));
+            if (cfg.dead_mask != '0) latents_masked++;
+            latents = trig_req.latents;
+          end
           for (int k = 0; k < NumLatents; k++) begin
             logic signed [LatentWidth-1:0] latent;
-            latent = trig_req.latents[LatentWidth*k+:LatentWidth];
+            latent = latents[LatentWidth*k+:LatentWidth];
             if (item.width < LatentWidth && item.latents[k] == (1 << (item.width - 1)) - 1) begin
               narrow_high++;
             end
@@ -644,8 +800,6 @@ module tb_encoder;
                 "slot %0d mode %b anomaly %b, expected %b (distance %b, recon %b)", item.slot,
                 cfg.anomaly_mode, trig_req.anomaly, expected_anomaly, item.anomaly,
                 answers[item.slot].recon));
-          check(latents_seen[item.slot] == trig_req.latents, $sformatf(
-                "slot %0d decoder latents differ from the request's", item.slot));
           check(act_words_seen[item.slot] == WordsPerFrame, $sformatf(
                 "slot %0d has %0d activation words for the decoder", item.slot,
                 act_words_seen[item.slot]));
@@ -666,6 +820,25 @@ module tb_encoder;
       end
     end
   end
+
+  always @(posedge clk) begin
+    if (events.parity_hit && best_upset >= 0 && cycle >= best_upset &&
+        cycle <= best_upset + 12) begin
+      best_upset_hits++;
+    end
+    if (events.parity_hit && latents_upset >= 0 && cycle >= latents_upset &&
+        cycle <= latents_upset + 16) begin
+      latents_upset_hits++;
+    end
+  end
+
+  // one bit of every hold entry of the best-choice unit
+  task automatic upset_best_hold(output int at);
+    u_encoder.u_best.g_hold[0].u_hold_reg.data_q[3] ^= 1'b1;
+    u_encoder.u_best.g_hold[1].u_hold_reg.data_q[40] ^= 1'b1;
+    u_encoder.u_best.g_hold[2].u_hold_reg.data_q[90] ^= 1'b1;
+    at = cycle;
+  endtask
 
   int hits_of_bad_word = 0;
   int hits_of_other_words = 0;
@@ -744,6 +917,9 @@ module tb_encoder;
       4'h8: u_encoder.u_run_count.g_copy[0].value_q[0] ^= 1'b1;
       4'h9: u_encoder.u_run_count.g_copy[1].value_q[3] ^= 1'b1;
       4'hA: u_encoder.u_run_count.g_copy[2].value_q[5] ^= 1'b1;
+      4'hC: u_encoder.u_payload.g_copy[0].value_q[0] ^= 1'b1;
+      4'hD: u_encoder.u_payload.g_copy[1].value_q[0] ^= 1'b1;
+      4'hE: u_encoder.u_payload.g_copy[2].value_q[0] ^= 1'b1;
       default: $fatal(1, "no register %0d copy %0d", target, copy);
     endcase
   endtask
@@ -856,7 +1032,7 @@ module tb_encoder;
     fork
       begin
         repeat (5) @(negedge clk);
-        for (int target = 0; target < 3; target++) begin
+        for (int target = 0; target < 4; target++) begin
           for (int copy = 0; copy < 3; copy++) begin
             check(!events.tmr_mismatch, "copy mismatch before an upset");
             upset_copy(target, copy);
@@ -1032,6 +1208,28 @@ module tb_encoder;
       end
     end
 
+    // Best-choice list, first with every channel live, then with 18 channels masked (corners,
+    // edges, channel 27 with its four neighbors masked), then the latents again under the mask
+    set_payload_and_mask(1'b1, '0);
+    fork
+      begin
+        repeat (61) @(negedge clk);
+        upset_best_hold(best_upset);
+      end
+    join_none
+    for (int s = 0; s < 30; s++) send_slot(SlotFrame, best_frame(s));
+    set_payload_and_mask(1'b1, 64'h9104_2088_1D08_428B);
+    for (int s = 0; s < 30; s++) send_slot(SlotFrame, best_frame(s));
+    set_payload_and_mask(1'b0, 64'h9104_2088_1D08_428B);
+    fork
+      begin
+        repeat (45) @(negedge clk);
+        upset_best_hold(latents_upset);
+      end
+    join_none
+    for (int s = 0; s < 20; s++) send_slot(SlotFrame, random_frame(50));
+    set_payload_and_mask(1'b0, '0);
+
     // Grid reset with frames in flight, then frames again from the relock. The working words
     // stay, so the frames match the model. Two copies of a side-band present bit are cleared for
     // two slots, in entry 1 and in entry 5, and one copy for a third slot, which changes nothing.
@@ -1077,11 +1275,19 @@ module tb_encoder;
     check(pair_upset >= 0 && anomaly_upset >= 0, "anomaly register upsets not made");
     check(hits_of_bad_word >= 8, $sformatf("%0d reports of the bad word", hits_of_bad_word));
     check(hits_of_other_words == 0, $sformatf("%0d reports of good words", hits_of_other_words));
-    check(tmr_upsets == 9, $sformatf("%0d copy upsets made", tmr_upsets));
+    check(tmr_upsets == 12, $sformatf("%0d copy upsets made", tmr_upsets));
     check(hits_of_bad_word > hits_before_shapes, "no report of the read word at stride 1");
     check(narrow_high >= 20 && narrow_low >= 20, $sformatf(
           "narrow latents at the top %0d, at the bottom %0d", narrow_high, narrow_low));
     check(grid_resets == 1 && present_deposits == 3, "grid reset and deposits not made");
+    check(best_upset >= 0 && best_upset_hits > 0 && latents_upset >= 0 && latents_upset_hits == 0,
+          $sformatf("best-choice upsets: %0d parity hits with the list, %0d with the latents",
+                    best_upset_hits, latents_upset_hits));
+    check(best_compared >= 40 && best_masked >= 20 && best_short >= 4 && best_tied >= 8 &&
+            latents_masked >= 8, $sformatf(
+          "best-choice lists compared %0d, %0d masked, %0d short, %0d tied, %s %0d",
+          best_compared, best_masked, best_short, best_tied, "latents under the mask",
+          latents_masked));
     check(verdicts > 300 && verdicts_empty >= 20, $sformatf(
           "%0d verdicts, %0d of them for slots without a frame", verdicts, verdicts_empty));
     check(metas_unsync >= 20 && unsync_compared >= 20, $sformatf(
@@ -1098,6 +1304,11 @@ module tb_encoder;
              verdicts, verdicts_empty, metas, metas_unsync, "unsynchronized frames compared",
              unsync_compared);
     $display("narrow latents at the top %0d, at the bottom %0d", narrow_high, narrow_low);
+    $display("upsets: best-choice hold entries in cycles %0d and %0d, parity hits %0d and %0d",
+             best_upset, latents_upset, best_upset_hits, latents_upset_hits);
+    $display("best-choice lists compared %0d (%0d masked, %0d short, %0d tied), %s %0d",
+             best_compared, best_masked, best_short, best_tied, "latents under the mask",
+             latents_masked);
     foreach (shape_compared[i]) $display("shape %0d: %0d frames compared", i, shape_compared[i]);
     $display("requests %0d, frames compared %0d, suspect %0d, checks %0d, errors %0d", requests,
              present_checked, suspect_seen, checks, errors);

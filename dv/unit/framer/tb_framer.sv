@@ -33,6 +33,7 @@ module tb_framer;
     int prbs_index;
     int prbs_offset;
     bit half;
+    bit best;
     int width;
     int count;
     logic [LinkFrameBits-1:0] frame;
@@ -68,7 +69,9 @@ module tb_framer;
   int unsigned saturated_min[2][5];
   int unsigned format_changes = 0;
   int unsigned format_upsets = 0;
-  bit format_copy_hit[3][4];
+  bit format_copy_hit[3][5];
+  int unsigned best_frames[2];
+  int unsigned payload_changes = 0;
   int unsigned boundary_cases = 0;
   int unsigned prbs_link_changes = 0;
 
@@ -213,6 +216,9 @@ module tb_framer;
   bz_shape_t shape_previous = ShapeReset;
   bz_shape_t shape_changes[int];
   bz_shape_t expected_shape[int];
+  bit payload_previous = 1'b0;
+  bit payload_set[int];
+  bit expected_payload[int];
   int format_change_rate = 0;
   int prbs_offset_next = 0;
   bit prbs_last_half = 1'b0;
@@ -254,7 +260,8 @@ module tb_framer;
       KindData: begin
         header = 2'b10;
         kind_code = info.req.anomaly;
-        field = latent_field(info.req.latents, info.width, info.count);
+        field = info.best ? info.req.latents :
+            latent_field(info.req.latents, info.width, info.count);
         low = {info.req.esum, info.req.suspect};
       end
       KindAlign: begin
@@ -297,6 +304,15 @@ module tb_framer;
     return latents;
   endfunction
 
+  // six entries of random channels and codes, some of them empty
+  function automatic logic [95:0] draw_list();
+    logic [95:0] list;
+    for (int k = 0; k < 6; k++) begin
+      list[16*k+:16] = ($urandom_range(0, 3) == 0) ? 16'h0000 : 16'($urandom);
+    end
+    return list;
+  endfunction
+
   task automatic issue_request(input int slot);
     frame_info_t info;
     int t;
@@ -308,13 +324,20 @@ module tb_framer;
     info.half = shape_previous.link_half;
     info.width = 6 - int'(shape_previous.latent_bits);
     info.count = int'(shape_previous.latents) + 1;
+    info.best = payload_previous;
     t = cycle;
     if (expected_shape.exists(t)) begin
       check(shape_previous == expected_shape[t], $sformatf("directed format of slot %0d", slot));
       expected_shape.delete(t);
       boundary_cases++;
     end
-    req.latents = draw_latents(info.width, info.count, latent_mode);
+    if (expected_payload.exists(t)) begin
+      check(payload_previous == expected_payload[t], $sformatf(
+            "directed payload of slot %0d", slot));
+      expected_payload.delete(t);
+      boundary_cases++;
+    end
+    req.latents = info.best ? draw_list() : draw_latents(info.width, info.count, latent_mode);
     req.esum = EsumWidth'($urandom);
     req.suspect = $urandom_range(0, 3) == 0;
     throttle = 1'($urandom);
@@ -386,12 +409,22 @@ module tb_framer;
         ) == 1) begin
       cfg.shape = random_shape();
       format_changes++;
+      if ($urandom_range(0, 1) == 0) begin
+        cfg.trig_payload = !cfg.trig_payload;
+        payload_changes++;
+      end
+    end
+    if (payload_set.exists(int'(cycle))) begin
+      cfg.trig_payload = payload_set[int'(cycle)];
+      payload_set.delete(int'(cycle));
+      payload_changes++;
     end
     shape_previous = cfg.shape;
+    payload_previous = cfg.trig_payload;
     @(negedge clk);
     if (running && format_upset_plan.size() > 0 && request_cycle(int'(cycle))) begin
       #1;
-      upset_format(format_upset_plan[0] / 4, format_upset_plan[0] % 4);
+      upset_format(format_upset_plan[0] / 5, format_upset_plan[0] % 5);
       void'(format_upset_plan.pop_front());
     end
     if (running && directed_upsets.size() > 0 && next_word_index() == directed_upsets[0] / 3) begin
@@ -529,7 +562,8 @@ module tb_framer;
       check(f[7:0] == crc8_serial(LinkFrameBits'(f[63:8]), 56), $sformatf("slot %0d: crc", slot));
       check(f[61:54] == info.req.tag && f[8] == info.throttle, $sformatf("slot %0d: tag", slot));
       if (info.kind == KindData) begin
-        field = latent_field(info.req.latents, info.width, info.count);
+        field = info.best ? info.req.latents :
+            latent_field(info.req.latents, info.width, info.count);
         check(f[63:62] == 2'b10, "half data header");
         check(f[53:52] == info.req.anomaly, "half anomaly bits");
         check(f[51:20] == field[31:0], $sformatf(
@@ -553,13 +587,16 @@ module tb_framer;
             "slot %0d: crc", slot));
       check(f[125:118] == info.req.tag && f[8] == info.throttle, $sformatf("slot %0d: tag", slot));
       if (info.kind == KindData) begin
-        field = latent_field(info.req.latents, info.width, info.count);
+        field = info.best ? info.req.latents :
+            latent_field(info.req.latents, info.width, info.count);
         check(f[127:126] == 2'b10, "data header");
         check(f[117:116] == info.req.anomaly, "anomaly bits");
         check(f[115:20] == field, $sformatf(
               "slot %0d: latent field %h, expected %h", slot, f[115:20], field));
-        // the first release's layout at six bits
-        if (info.width == 6) check(f[115:20] == info.req.latents, "latents at six bits");
+        // the first release's layout at six bits, and the list passed unchanged
+        if (info.width == 6 || info.best) begin
+          check(f[115:20] == info.req.latents, "latent field not the request's 96 bits");
+        end
         check(f[19:10] == info.req.esum, "energy sum");
         check(f[9] == info.req.suspect, "suspect");
       end else begin
@@ -574,7 +611,9 @@ module tb_framer;
         endcase
       end
     end
-    if (info.kind == KindData) begin
+    if (info.kind == KindData && info.best) begin
+      best_frames[info.half]++;
+    end else if (info.kind == KindData) begin
       format_frames[info.half][code]++;
       if (info.count == most_latents(info.half, info.width)) limit_frames[info.half][code]++;
       for (int k = 0; k < info.count; k++) begin
@@ -645,6 +684,8 @@ module tb_framer;
     received.delete();
     shape_changes.delete();
     expected_shape.delete();
+    payload_set.delete();
+    expected_payload.delete();
     prbs_offset_next = 0;
     training_level   = 1'b0;
     first_word_cycle = -1;
@@ -687,6 +728,35 @@ module tb_framer;
         shape_changes[c-2] = new_shape;
         shape_changes[c-1] = old_shape;
         expected_shape[c]  = old_shape;
+      end
+    endcase
+    run_slots(6);
+  endtask
+
+  // A TRIG_PAYLOAD change next to a request cycle c, in the same four ways as a SHAPE change
+  task automatic payload_boundary(input int kind, input bit old_payload);
+    int c;
+    cfg.trig_payload = old_payload;
+    c = int'(cycle) + 12;
+    while (!request_cycle(c)) c++;
+    case (kind)
+      0: begin
+        payload_set[c] = !old_payload;
+        expected_payload[c] = old_payload;
+      end
+      1: begin
+        payload_set[c-1] = !old_payload;
+        expected_payload[c] = !old_payload;
+      end
+      2: begin
+        payload_set[c-1] = !old_payload;
+        payload_set[c] = old_payload;
+        expected_payload[c] = !old_payload;
+      end
+      default: begin
+        payload_set[c-2] = !old_payload;
+        payload_set[c-1] = old_payload;
+        expected_payload[c] = old_payload;
       end
     endcase
     run_slots(6);
@@ -787,6 +857,17 @@ module tb_framer;
       end
     end
 
+    // the best-choice list on both links, whatever the latent width and count, with a
+    // training in each
+    cfg.trig_payload = 1'b1;
+    for (int half = 0; half < 2; half++) begin
+      automatic int width = $urandom_range(2, 6);
+      cfg.shape = format_shape(1'(half), width, $urandom_range(1, most_latents(1'(half), width)));
+      planned_resets[current_slot()+1] = 1'b1;
+      run_slots(FormatSlots);
+    end
+    cfg.trig_payload = 1'b0;
+
     // half-link training, restarted in alignment and in prbs
     hard_reset();
     cfg.shape = format_shape(1'b1, 4, 8);
@@ -819,13 +900,22 @@ module tb_framer;
       format_boundary(kind, ShapeReset, format_shape(1'b1, 3, 10));
       format_boundary(kind, format_shape(1'b1, 5, 6), format_shape(1'b0, 2, 16));
     end
-    check(boundary_cases == 8, $sformatf("%0d format boundaries seen", boundary_cases));
+    for (int kind = 0; kind < 4; kind++) begin
+      cfg.shape = format_shape(1'b0, 4, 16);
+      payload_boundary(kind, 1'b0);
+      payload_boundary(kind, 1'b1);
+      cfg.shape = format_shape(1'b1, 2, 16);
+      payload_boundary(kind, 1'b0);
+      payload_boundary(kind, 1'b1);
+    end
+    cfg.trig_payload = 1'b0;
+    check(boundary_cases == 24, $sformatf("%0d format boundaries seen", boundary_cases));
 
     // every bit of every copy of the format copy, flipped in a request cycle
     cfg.shape = format_shape(1'b1, 3, 10);
     run_slots(4);
     for (int copy = 0; copy < 3; copy++) begin
-      for (int b = 0; b < 4; b++) format_upset_plan.push_back(4 * copy + b);
+      for (int b = 0; b < 5; b++) format_upset_plan.push_back(5 * copy + b);
     end
     run_slots(20);
     check(format_upset_plan.size() == 0, "format upsets left over");
@@ -888,13 +978,16 @@ module tb_framer;
     end
     $display("format changes %0d, link changes within prbs %0d, format upsets %0d", format_changes,
              prbs_link_changes, format_upsets);
+    $display("best-choice data frames %0d full, %0d half, payload changes %0d", best_frames[0],
+             best_frames[1], payload_changes);
     $display("checks %0d, word upsets %0d, output upsets %0d, tmr upsets %0d, errors %0d", checks,
              word_upsets, out_upsets, tmr_upsets, errors);
     if (errors == 0 && kind_count[KindData] > 500 && kind_count[KindIdle] > 100 &&
         kind_count[KindPrbs] > 100 && word_upsets > 0 && out_upsets > 0 && tmr_upsets > 0 &&
         half_count[KindData] > 500 && half_count[KindIdle] > 100 && half_count[KindAlign] > 50 &&
         half_count[KindPrbs] > 100 && format_changes > 100 && prbs_link_changes > 0 &&
-        format_upsets >= 12) begin
+        format_upsets >= 15 && best_frames[0] > 100 && best_frames[1] > 100 &&
+        payload_changes > 50) begin
       $display("TEST PASSED");
       $finish;
     end else begin

@@ -377,6 +377,7 @@ module tb_slowctrl;
     logic [23:0] snapshot;
     logic [6:0] hist_setup;
     logic [4:0] watchdog;
+    bit trig_payload;
     bit ws_waiting;
     bit dec_ws_waiting;
     int unsigned hist_swaps;
@@ -416,6 +417,7 @@ module tb_slowctrl;
     model.snapshot = 0;
     model.hist_setup = 7'h40;
     model.watchdog = 5'h1F;
+    model.trig_payload = 0;
     model.ws_waiting = 0;
     model.dec_ws_waiting = 0;
     model.hist_swaps = 0;
@@ -565,7 +567,7 @@ module tb_slowctrl;
     end
     case (addr)
       8'h00: value = 8'hB2;
-      8'h01: value = 8'h07;
+      8'h01: value = 8'h08;
       8'h02: value = {7'b0, model.run_request};
       8'h03:
       value = {
@@ -598,6 +600,7 @@ module tb_slowctrl;
       8'h65: value = {6'b0, model.sticky[25:24]};
       8'h6E: value = {1'b0, |wd_status.restoring, wd_status.unsync, model.watchdog};
       8'h6F: value = hist_seq;
+      8'hF4: value = {7'b0, model.trig_payload};
       default: value = 0;
     endcase
     return value;
@@ -653,6 +656,10 @@ module tb_slowctrl;
       8'h6E: begin
         if (model.run) model_refuse(0);
         else model.watchdog = data[4:0];
+      end
+      8'hF4: begin
+        if (model.run) model_refuse(0);
+        else model.trig_payload = data[0];
       end
       8'h63: if (data[0]) model.hist_swaps++;
       8'h0E, 8'h10, 8'h14, 8'h16, 8'h52: model.staging = data;
@@ -1170,7 +1177,8 @@ module tb_slowctrl;
     check(cfg == CfgReset, "cfg_o reset values");
     check(cfg.shape == ShapeReset, "SHAPE reset value");
     check(cfg.hist_setup == 7'h40 && HistSetupReset == 7'h40, "HIST_SETUP reset value");
-    check(VersionValue == 8'h07, "VERSION of the register map");
+    check(VersionValue == 8'h08, "VERSION of the register map");
+    check(cfg.trig_payload == 1'b0, "TRIG_PAYLOAD reset value");
     check(cfg.watchdog == 5'h1F, "WATCHDOG reset value");
 
     // every register at every rate
@@ -1594,6 +1602,46 @@ module tb_slowctrl;
       reg_read(8'h07, 1);
       reg_write(8'h07, {8'h14});
       check(sticky[20:16] == '0, "histogram flags not cleared through STICKY2");
+      reg_read(8'h04, 4);
+    end
+
+    // TRIG_PAYLOAD is a one-bit setting, bits 7:1 ignored and read as 0
+    $display("test: trigger payload");
+    begin
+      logic [7:0] values[4];
+      int unsigned refused_before;
+
+      values = '{8'h01, 8'hFE, 8'hFF, 8'h00};
+      foreach (values[i]) begin
+        refused_before = counters[CntRefusedWrites];
+        reg_write(8'hF4, {values[i]});
+        check(cfg.trig_payload == values[i][0], $sformatf(
+              "TRIG_PAYLOAD holds %0d after writing %02h", cfg.trig_payload, values[i]));
+        check(counters[CntRefusedWrites] == refused_before,
+              "TRIG_PAYLOAD write counted as refused");
+        reg_read(8'hF4, 1);
+      end
+      reg_read(8'hF2, 5);
+
+      // refused in the run state with REFUSED alone, from either value
+      reg_write(8'h04, {8'hFF, 8'hFF, 8'h00, 8'h1F});
+      reg_write(8'hF4, {8'h01});
+      reg_write(8'h02, {8'h01});
+      wait_cycles(4);
+      check(cfg.run, "run state not entered for the TRIG_PAYLOAD writes");
+      refused_before = counters[CntRefusedWrites];
+      reg_write(8'hF4, {8'h00});
+      check(cfg.trig_payload == 1'b1, "TRIG_PAYLOAD written in the run state");
+      check(counters[CntRefusedWrites] == refused_before + 1, $sformatf(
+            "TRIG_PAYLOAD in the run state: REFUSED_WRITES %0d, expected %0d",
+            counters[CntRefusedWrites], refused_before + 1));
+      check(sticky[StickyRefused] && !sticky[StickyShapeRefused] && !sticky[StickyLatencyRefused],
+            "TRIG_PAYLOAD in the run state: REFUSED alone expected");
+      reg_read(8'hF4, 1);
+      reg_read(8'h20 + 2 * CntRefusedWrites, 2);
+      reg_write(8'h02, {8'h00});
+      reg_write(8'hF4, {8'h00});
+      check(cfg.trig_payload == 1'b0, "TRIG_PAYLOAD not written back to 0");
       reg_read(8'h04, 4);
     end
 
