@@ -18,6 +18,12 @@ every expected file is written as its four link words, word 0 first, in 32 hex d
 the 128-bit frame on the full link, and on the half link the 64-bit frame in bits 15:0 of
 each 32-bit word with bits 31:16 at 0. The accuracy sets hold only words and settings for
 scripts/onnx_accuracy.py, with DENSE_SHIFT picked on its frames.
+
+The best-choice sets run with TRIG_PAYLOAD 1 (settings line trig_payload 1). Their frames
+carry the list of the N channels with the highest energy codes in the latent field, N = 6
+on the full link and 2 on the half link, and are written as link words like those of the
+format sets. The latent columns of their expected files still hold the latents, which
+give the score and the anomaly bits.
 """
 
 import argparse
@@ -114,6 +120,23 @@ ACCURACY_SETS = {
 }
 ACCURACY_FRAMES = 10000
 ACCURACY_SEED = 4099
+
+# Best-choice sets, on the full link with a SHAPE of the latents' reset width and on the
+# half link with a legal narrow one. ZS is drawn high, so that zero suppression leaves
+# some frames with fewer channels than the list holds.
+BEST_SETS = {
+    "best_full": {"stride": 2, "filters": 8, "latents": 16, "dec_filters": 8,
+                  "latent_bits": 6, "link_half": 0, "mode": 0b0110, "mask": MASKS["adjacent"]},
+    "best_half": {"stride": 2, "filters": 8, "latents": 8, "dec_filters": 6,
+                  "latent_bits": 4, "link_half": 1, "mode": 0b1001,
+                  "mask": MASKS["corners"] + MASKS["odd_rows"]},
+}
+BEST_FRAMES = 96
+BEST_ZS = (600, 2500)
+# channels placed in one code bin (energies 16,384 to 16,639), the untruncated energy
+# rising with the channel number, and a masked channel above them all
+BEST_BIN_CHANNELS = [3, 9, 17, 22, 33, 41, 50, 60]
+BEST_BIN_ENERGY = 16384
 
 
 def rshift_round(value, shift):
@@ -950,6 +973,157 @@ def write_format_set(out, name, spec, seed, index):
     return shape, shifts, result, dec
 
 
+def energy_code(energy):
+    """10-bit floating code of 16-bit energies: below 64 the energy, above it the exponent
+    p - 5 of the leading one p in bits 9:6 and the six bits below the leading one."""
+    e = np.asarray(energy, dtype=np.int64)
+    lead = (e[..., None] >> np.arange(16) > 0).sum(axis=-1) - 1
+    shift = np.maximum(lead - 6, 0)
+    code = ((lead - 5) << 6) | ((e >> shift) & 63)
+    return np.where(e < 64, e, code)
+
+
+def best_list(energy, mask, count):
+    """Channels and codes of the list, shaped (frames, count): energies after zero
+    suppression with masked channels at 0, sorted by code and then by lower channel."""
+    codes = energy_code(np.where(mask_channels(mask)[None, :], 0, energy))
+    keys = codes * 64 + (63 - np.arange(64))[None, :]
+    order = np.argsort(-keys, axis=1, kind="stable")[:, :count]
+    return order, np.take_along_axis(codes, order, axis=1)
+
+
+def best_frame(tag, anomaly, channels, codes, esum, half):
+    """Data frame with the list in the latent field as link words, entry k at bits
+    20 + 16k + 15:20 + 16k with its channel in bits 15:10 and its code in bits 9:0, and
+    an entry of code 0 as 16 zero bits."""
+    size = 64 if half else 128
+    frame = 0b10 << (size - 2) | (tag & 0xFF) << (size - 10)
+    frame |= (int(anomaly[0]) | int(anomaly[1]) << 1) << (size - 12)
+    for k, (channel, code) in enumerate(zip(channels, codes)):
+        if code:
+            frame |= (int(channel) << 10 | int(code)) << (20 + 16 * k)
+    frame |= int(esum) << 10
+    frame |= crc8([(frame >> i) & 1 for i in range(size - 1, 7, -1)])
+    if not half:
+        return frame
+    return sum(((frame >> (48 - 16 * q)) & 0xFFFF) << (96 - 32 * q) for q in range(4))
+
+
+def best_frames(rng, count, words, mask):
+    """Showers over a floor that zero suppression mostly removes, frames with 0 to 5 hot
+    channels, full scale, and two frames with BEST_BIN_CHANNELS in one code bin."""
+    p = unpack(words)
+    rows, cols = np.mgrid[0:8, 0:8]
+    frames = np.zeros((count, 64), dtype=np.int64)
+    for n in range(count - 20):
+        level = rng.uniform(40, 200) + rng.normal(0, 10, 64)
+        for _ in range(rng.integers(0, 4)):
+            row, col = rng.uniform(-0.5, 7.5, 2)
+            width = rng.uniform(0.5, 1.5)
+            peak = rng.uniform(300, 4000)
+            level += peak * np.exp(-((rows - row) ** 2 + (cols - col) ** 2)
+                                   / (2 * width ** 2)).reshape(64)
+        frames[n] = np.clip(np.round(level), 0, 4095)
+    for n in range(count - 20, count - 8):
+        hot = rng.choice(64, n % 6, replace=False)
+        frames[n, hot] = rng.integers(200, 4096, hot.size)
+    frames[count - 8:count - 6] = 4095
+    frames[count - 6:count - 4] = rng.integers(0, 4096, (2, 64))
+    frames[count - 4:count - 2] = 0
+
+    # the bin frames: sample x of channel c gives energy ((x - PED) GAIN) >> 4, each the
+    # lowest above the last
+    for n in (count - 2, count - 1):
+        last = BEST_BIN_ENERGY - 1
+        for channel in BEST_BIN_CHANNELS:
+            gain = int(p["gain"][channel])
+            frames[n, channel] = int(p["ped"][channel]) - (-(last + 1) * 16 // gain)
+            last = ((int(frames[n, channel]) - int(p["ped"][channel])) * gain) >> 4
+    frames[count - 1, np.flatnonzero(mask_channels(mask))[0]] = 4095
+    return frames
+
+
+def write_best_set(out, name, spec, seed, index):
+    """Words, frames, settings and NumPy results of one best-choice set, the trigger frames
+    as link words with the list in the latent field."""
+    shape = {key: spec[key] for key in ("stride", "filters", "latents", "dec_filters",
+                                        "latent_bits", "link_half")}
+    mask = mask_value(spec["mask"])
+    half = shape["link_half"]
+    entries = 2 if half else 6
+    rng = np.random.default_rng([seed, 50 + index])
+    words = draw_shape_params(rng, shape)
+    words[ZS:ZS + 64] = rng.integers(*BEST_ZS, 64)
+    draw_format_means(rng, words, shape)
+    samples = best_frames(rng, BEST_FRAMES, words, mask)
+    shifts = pick_shifts(samples, words, dict(shape, latent_bits=6))
+    energy = encode(samples, words, shifts, shape, mask)["esum_raw"]
+    shifts["esum"] = next(k for k in range(16) if np.mean(energy >> k > 1023) <= 0.1)
+    score = encode(samples, words, shifts, shape, mask)["score"]
+    set_thresholds(words, [int(np.percentile(score, 50)), int(np.percentile(score, 80))])
+    result = encode(samples, words, shifts, shape, mask)
+    channels, codes = best_list(result["energy"], mask, entries)
+
+    # the cases the set is for
+    live = np.where(mask_channels(mask)[None, :], 0, result["energy"])
+    nonzero = (live > 0).sum(axis=1)
+    assert (nonzero == 0).any() and ((nonzero > 0) & (nonzero < entries)).any()
+    assert (nonzero > entries).any() and (live == 65535).any()
+    assert (result["energy"][:, mask_channels(mask)] > 0).any()
+    bins = live[-1][BEST_BIN_CHANNELS]
+    assert len(set(bins.tolist())) == len(bins)
+    assert (energy_code(bins) == energy_code(BEST_BIN_ENERGY)).all()
+    assert channels[-2].tolist() == BEST_BIN_CHANNELS[:entries]
+
+    _, dec_read = words_read(shape)
+    dec_words = draw_decoder(rng)
+    dec_words[~dec_read] = 0
+    err = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)["err"]
+    set_rthr(dec_words, [int(np.percentile(err, 40)), int(np.percentile(err, 75))])
+    dec = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)
+
+    with open(out / f"params_{name}.hex", "w") as f:
+        f.write(HEADER + "\n")
+        f.writelines(f"{int(w):04x}\n" for w in words)
+    write_dec_words(out / f"dec_params_{name}.hex", dec_words,
+                    f"decoder words of best-choice set {name}, 0 where the shape does not read")
+    write_frames(out / f"frames_{name}.hex", samples)
+    note = (f"{format_name(shape)}, best-choice list of {entries}, channels "
+            f"{' '.join(str(c) for c in np.flatnonzero(mask_channels(mask)))} masked")
+    lines = [f"anomaly_mode {spec['mode']}", f"dead_mask {mask:016x}", "trig_payload 1",
+             f"frames {BEST_FRAMES}"]
+    write_settings(out / f"settings_{name}.txt", note, dict(shifts, **DEC_SHIFTS), shape, lines)
+    with open(out / f"expected_{name}.txt", "w") as f:
+        f.write(HEADER + "\n")
+        f.write("# latent 0-15, score, distance bits, esum raw, esum, frame with tag = index, "
+                "the distance bits and the best-choice list as four link words\n")
+        for n in range(BEST_FRAMES):
+            anomaly = result["anomaly"][n]
+            fields = [str(v) for v in result["latent"][n]]
+            fields += [str(result["score"][n]), f"{anomaly[1]}{anomaly[0]}",
+                       str(result["esum_raw"][n]), str(result["esum"][n])]
+            frame = best_frame(n, anomaly, channels[n], codes[n], result["esum"][n], half)
+            fields.append(f"{frame:032x}")
+            f.write(" ".join(fields) + "\n")
+    with open(out / f"expected_dec_{name}.txt", "w") as f:
+        f.write(HEADER + "\n")
+        f.write("# x' of channels 0-63, err, distance bits, reconstruction bits, anomaly bits with "
+                "ANOMALY_MODE fields 0, 1, 2 and 3 (bit 1 then bit 0)\n")
+        modes = anomaly_modes(result["anomaly"], dec["recon"])
+        for n in range(BEST_FRAMES):
+            fields = [str(v) for v in dec["grid"][n]] + [str(dec["err"][n])]
+            for bits in [result["anomaly"], dec["recon"]] + modes:
+                fields.append(f"{bits[n][1]}{bits[n][0]}")
+            f.write(" ".join(fields) + "\n")
+    return nonzero, codes
+
+
+def best_report(name, nonzero, codes):
+    print(f"best-choice set {name}: frames by channels above energy 0 "
+          f"{np.bincount(np.minimum(nonzero, 8), minlength=9).tolist()} (8 for 8 or more), "
+          f"entries of code 0 {int((codes == 0).sum())}, of code 703 {int((codes == 703).sum())}")
+
+
 def accuracy_frames():
     """Frames of scripts/onnx_accuracy.py: showers and noise in a random order."""
     rng = np.random.default_rng(ACCURACY_SEED)
@@ -1031,6 +1205,8 @@ def main():
                     for index, (name, shape) in enumerate(MASK_SETS.items())}
     format_results = {name: write_format_set(pathlib.Path(args.out), name, spec, args.seed, index)
                       for index, (name, spec) in enumerate(FORMAT_SETS.items())}
+    best_results = {name: write_best_set(pathlib.Path(args.out), name, spec, args.seed, index)
+                    for index, (name, spec) in enumerate(BEST_SETS.items())}
     frames = accuracy_frames()
     accuracy_results = {name: write_accuracy_set(pathlib.Path(args.out), name, shape, args.seed,
                                                  index, frames)
@@ -1061,6 +1237,8 @@ def main():
         format_report(name, *outcome)
     for name, (shifts, result) in accuracy_results.items():
         format_report(name, ACCURACY_SETS[name], shifts, result)
+    for name, outcome in best_results.items():
+        best_report(name, *outcome)
 
 
 if __name__ == "__main__":

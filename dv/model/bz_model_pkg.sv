@@ -18,7 +18,7 @@ package bz_model_pkg;
   typedef logic [7:0] bz_byte_queue_t[$];
 
   // register map version the model expects
-  localparam bit [7:0] ModelVersion = 8'h07;
+  localparam bit [7:0] ModelVersion = 8'h08;
 
   typedef enum int {
     FcGood,
@@ -111,6 +111,13 @@ package bz_model_pkg;
     return format;
   endfunction
 
+  // format of the configuration, TRIG_PAYLOAD included
+  function automatic bz_trig_format_t cfg_format(bz_cfg_t cfg);
+    bz_trig_format_t format = shape_format(cfg.shape);
+    format.payload = cfg.trig_payload;
+    return format;
+  endfunction
+
   function automatic int format_width(bz_trig_format_t format);
     return 6 - int'(format.latent_bits);
   endfunction
@@ -136,6 +143,54 @@ package bz_model_pkg;
     if (value[3] == 1'b0 && value[2:0] > 3'd1) return 1'b0;
     if (code > 4) return 1'b0;
     return latents * (6 - code) <= field;
+  endfunction
+
+  // best-choice energy code: the energy below 64, above it the exponent p - 5 of the
+  // leading one p in bits 9:6 and the six bits below the leading one in bits 5:0
+  function automatic int energy_code(longint energy);
+    int lead = 0;
+    if (energy < 64) return int'(energy);
+    for (int b = 0; b < 16; b++) if (energy[b]) lead = b;
+    return ((lead - 5) << 6) | int'((energy >> (lead - 6)) & 63);
+  endfunction
+
+  // energy a code stands for, the lowest energy with that code
+  function automatic longint code_energy(int code);
+    int exponent = code >> 6;
+    if (exponent == 0) return longint'(code);
+    return longint'(64 + (code & 63)) << (exponent - 1);
+  endfunction
+
+  // List of the count channels with the highest codes, a higher code first and the lower
+  // channel first of two equal codes. Each pass takes the best channel not yet taken.
+  function automatic void best_list(int code[NumChannels], int count,
+                                    output int channel[BestEntries],
+                                    output int entry_code[BestEntries]);
+    bit taken[NumChannels];
+    foreach (taken[c]) taken[c] = 1'b0;
+    for (int k = 0; k < BestEntries; k++) begin
+      int best = -1;
+      channel[k] = 0;
+      entry_code[k] = 0;
+      if (k >= count) continue;
+      for (int c = 0; c < NumChannels; c++) begin
+        if (taken[c]) continue;
+        if (best < 0 || code[c] > code[best]) best = c;
+      end
+      taken[best] = 1'b1;
+      channel[k] = best;
+      entry_code[k] = code[best];
+    end
+  endfunction
+
+  // list entries k < count from bit 16k, an entry of code 0 as 16 zero bits
+  function automatic bit [95:0] best_field_of(int channel[BestEntries],
+                                              int entry_code[BestEntries], int count);
+    bit [95:0] field = '0;
+    for (int k = 0; k < count && k < BestEntries; k++) begin
+      if (entry_code[k] != 0) field[16*k+:16] = {6'(channel[k]), 10'(entry_code[k])};
+    end
+    return field;
   endfunction
 
   // signed W-bit saturation, the result sign-extended
@@ -369,6 +424,9 @@ package bz_model_pkg;
           "conv_filters": cfg.shape.conv_filters = FilterCountWidth'(value - 1);
           "latents": cfg.shape.latents = LatentCountWidth'(value - 1);
           "dec_filters": cfg.shape.dec_filters = FilterCountWidth'(value - 1);
+          "latent_bits": cfg.shape.latent_bits = LatentBitsWidth'(LatentWidth - value);
+          "link_half": cfg.shape.link_half = (value != 0);
+          "trig_payload": cfg.trig_payload = (value != 0);
           "frames": frames = value;
           default: $error("unknown setting %s", name);
         endcase
@@ -455,6 +513,7 @@ package bz_model_pkg;
       cfg.dead_mask = '0;
       cfg.hist_setup = HistSetupReset;
       cfg.watchdog = WatchdogReset;
+      cfg.trig_payload = PayloadLatents;
       return cfg;
     endfunction
 
@@ -734,6 +793,11 @@ package bz_model_pkg;
     longint err;
     bit [NumThresholds-1:0] distance;
     bit [NumThresholds-1:0] recon;
+    // best-choice energies (0 when masked), their codes and the full link's list
+    longint best_energy[NumChannels];
+    int best_code[NumChannels];
+    int best_channel[BestEntries];
+    int best_entry_code[BestEntries];
 
     // raw values packed as the 768-bit frame vector
     function frame_vector_t raw_vector();
@@ -749,9 +813,34 @@ package bz_model_pkg;
       return bits;
     endfunction
 
-    // latent field of a frame in the given format, at bit 0
-    function bit [95:0] latent_field(bz_trig_format_t format, int count = NumLatents);
-      return bz_trig_builder::pack_latents(latent, count, format);
+    // the list as the encoder hands it on, entry k at bits 16k+15:16k
+    function bit [95:0] best_bits();
+      return best_field_of(best_channel, best_entry_code, BestEntries);
+    endfunction
+
+    // best-choice field of either link, entries 0 and 1 on the half link
+    function bit [95:0] best_field(bit half);
+      return best_field_of(best_channel, best_entry_code, half ? BestEntriesHalf : BestEntries);
+    endfunction
+
+    // Latent field of a frame in the given format, at bit 0. The encoder selects the payload
+    // with its copy of TRIG_PAYLOAD (select_best, -1 for the format's own) and the framer
+    // packs by the format's payload bit. When the two differ, the framer packs the list as
+    // if it were latents, or passes the latent vector on unchanged.
+    function bit [95:0] latent_field(bz_trig_format_t format, int count = NumLatents,
+                                     int select_best = -1);
+      bit selected = (select_best < 0) ? format.payload : select_best[0];
+      bit [95:0] bits;
+      longint as_latent[NumLatents];
+      if (selected && format.payload) return best_field(format.link_half);
+      if (!selected && !format.payload) return bz_trig_builder::pack_latents(latent, count, format);
+      if (!selected) begin
+        bits = 96'(latent_bits());
+        return format.link_half ? 96'(bits[31:0]) : bits;
+      end
+      bits = best_bits();
+      foreach (as_latent[k]) as_latent[k] = longint'(bits[6*k+:6]);
+      return bz_trig_builder::pack_latents(as_latent, count, format);
     endfunction
   endclass
 
@@ -821,6 +910,13 @@ package bz_model_pkg;
         grid[row][col] = res.a_replaced[c];
       end
       if (res.esum_raw >= (longint'(1) << EsumRawWidth)) $error("esum_raw out of range");
+
+      // best-choice list from the energies after zero suppression, masked channels at 0
+      for (int c = 0; c < NumChannels; c++) begin
+        res.best_energy[c] = res.masked[c] ? 0 : res.e[c];
+        res.best_code[c] = energy_code(res.best_energy[c]);
+      end
+      best_list(res.best_code, BestEntries, res.best_channel, res.best_entry_code);
       res.esum = clamp(res.esum_raw >>> cfg.esum_shift, 0, 1023);
 
       // convolution, every output out of the shape 0
@@ -1242,6 +1338,8 @@ package bz_model_pkg;
     bz_trig_format_t format_other;
     bit format_open;
     bit format_final;
+    // TRIG_PAYLOAD of the encoder's copy in cycle 18, the register in cycle 17
+    bit select_best;
     int latent_count;
     // PRBS generator before and after this frame, and the training it belongs to
     bit [6:0] prbs_before;
@@ -2453,6 +2551,18 @@ package bz_model_pkg;
       return slot_cycle(slot_number, 0) + 29;
     endfunction
 
+    // the encoder selects the payload in cycle 18 with TRIG_PAYLOAD of cycle 17
+    function longint select_cycle(longint slot_number);
+      return slot_cycle(slot_number, 0) + 17;
+    endfunction
+
+    function bit slot_select_best(longint slot_number);
+      bit open;
+      bz_trig_format_t other;
+      bz_trig_format_t value = format_at(select_cycle(slot_number), open, other);
+      return value.payload;
+    endfunction
+
     function bz_trig_format_t slot_format(longint slot_number);
       bit open;
       bz_trig_format_t other;
@@ -2485,7 +2595,7 @@ package bz_model_pkg;
             out.format,
             tag,
             out.enc.anomaly,
-            out.enc.latent_field(out.format, out.latent_count),
+            out.enc.latent_field(out.format, out.latent_count, int'(out.select_best)),
             10'(out.enc.esum),
             out.suspect,
             1'b0
@@ -2527,8 +2637,9 @@ package bz_model_pkg;
       out.format_final = 1'b1;
       out.format_open = open;
       out.format_other = other;
-      if (value != out.format) begin
+      if (value != out.format || slot_select_best(slot_number) != out.select_best) begin
         out.format = value;
+        out.select_best = slot_select_best(slot_number);
         rebuild_from(slot_number);
       end
     endfunction
@@ -2644,6 +2755,7 @@ package bz_model_pkg;
       out.latent_count = shape_latents(cfg.shape);
       out.format = slot_format(slot);
       out.format_other = out.format;
+      out.select_best = slot_select_best(slot);
       out.prbs_before = prbs.state;
       build_frame(out);
       prbs.state = out.prbs_after;
@@ -2912,6 +3024,7 @@ package bz_model_pkg;
     bit [31:0] read_snapshot;
     bit [ParamSpaceWidth-1:0] param_addr;
     bit [15:0] readback;
+    bit [15:0] readback_kept;
     bit [15:0] param_snapshot;
     bit readback_valid;
     bit [CrossingWidth-1:0] snap_crossing;
@@ -2942,6 +3055,7 @@ package bz_model_pkg;
       read_snapshot = '0;
       param_addr = '0;
       readback = '0;
+      readback_kept = '0;
       param_snapshot = '0;
       readback_valid = 1'b0;
       clear_events();
@@ -3111,6 +3225,10 @@ package bz_model_pkg;
           if (cfg.run) refuse(1'b0);
           else cfg.hist_setup = data[HistSetupWidth-1:0];
         end
+        RegTrigPayload: begin
+          if (cfg.run) refuse(1'b0);
+          else cfg.trig_payload = data[0];
+        end
         RegWatchdog: begin
           if (cfg.run) refuse(1'b0);
           else cfg.watchdog = data[NumMonitors-1:0];
@@ -3145,8 +3263,15 @@ package bz_model_pkg;
 
     // readback register after the readback completes
     function void start_readback();
+      readback_kept = readback;
       readback = golden_word(param_addr);
       readback_valid = 1'b1;
+    endfunction
+
+    // the last readback lost by a store recovery, so the register keeps the word before it
+    function void lose_readback();
+      readback = readback_kept;
+      readback_valid = 1'b0;
     endfunction
 
     // expected byte read at an address
@@ -3217,6 +3342,7 @@ package bz_model_pkg;
         RegHistLastCrossing: return 16'(frozen.last_crossing);
         RegHistLastPeriod: return 16'(frozen.last_period);
         RegHistSeq: return 16'(hist.seq());
+        RegTrigPayload: return 16'(cfg.trig_payload);
         default: begin
           if (address >= RegDeadMask && address <= RegDeadMaskLast)
             return 16'(cfg.dead_mask[GridSize*(address-RegDeadMask)+:GridSize]);

@@ -554,6 +554,12 @@ package bz_tb_pkg;
     bit           data;
     bit           suspect;
     bit           crc_ok;
+    // best-choice list of a data frame sent while TRIG_PAYLOAD selects it, entries after
+    // the last non-zero code at 0
+    bit           best;
+    int           entries;
+    bit   [  5:0] channel [BestEntries];
+    bit   [  9:0] code    [BestEntries];
   endclass
   // verilator lint_on UNUSEDSIGNAL
 
@@ -578,6 +584,10 @@ package bz_tb_pkg;
     int unsigned          upper_nonzero_frames;
     int unsigned          undecodable_frames;
     int unsigned          payload_errors;
+    // TRIG_PAYLOAD as last written, best-choice frames decoded and lists out of rule
+    bit                   best;
+    int unsigned          best_frames;
+    int unsigned          list_errors;
     // own PRBS-7 sequence, checked frame by frame
     bz_prbs7              prbs;
     bit                   prbs_running;
@@ -665,6 +675,41 @@ package bz_tb_pkg;
       endcase
     endfunction
 
+    // Best-choice list of a data frame. Entries must follow the key (higher code, then lower
+    // channel) strictly, and an entry of code 0 must be 16 zero bits. A suspect frame may
+    // have been selected or packed under the other payload, so only its entries are kept.
+    function void decode_list(bz_trig_frame decoded, input longint cycle);
+      logic [95:0] field;
+      int count;
+      bit [15:0] entry;
+      bit [15:0] previous;
+      field = decoded.half ? 96'(decoded.bits[51:20]) : decoded.bits[115:20];
+      count = decoded.half ? BestEntriesHalf : BestEntries;
+      decoded.best = 1;
+      decoded.entries = 0;
+      best_frames++;
+      previous = '0;
+      for (int k = 0; k < BestEntries; k++) begin
+        entry = (k < count) ? field[16*k+:16] : 16'd0;
+        decoded.channel[k] = entry[15:10];
+        decoded.code[k] = entry[9:0];
+        if (entry[9:0] != 0) decoded.entries = k + 1;
+        if (decoded.suspect) continue;
+        if (entry[9:0] == 0 && entry != 0) begin
+          list_errors++;
+          error($sformatf("slot %0d list entry %0d of code 0 is %h", decoded.slot, k, entry),
+                cycle);
+        end
+        if (k > 0 && entry != 0 && (previous[9:0] < entry[9:0] || (previous[9:0] == entry[9:0]
+            && previous[15:10] >= entry[15:10]))) begin
+          list_errors++;
+          error($sformatf("slot %0d list entry %0d %h after %h breaks the key order",
+                          decoded.slot, k, entry, previous), cycle);
+        end
+        previous = entry;
+      end
+    endfunction
+
     // the four words of a slot, decoded on the full or the half link
     function bz_trig_frame decode(input longint cycle);
       bz_trig_frame decoded;
@@ -709,6 +754,7 @@ package bz_tb_pkg;
       else full_frames++;
       if (decoded.crc_ok && !decoded.data) check_payload(decoded, cycle);
       if (decoded.crc_ok && decoded.data) prbs_running = 0;
+      if (decoded.crc_ok && decoded.data && best) decode_list(decoded, cycle);
       return decoded;
     endfunction
 
@@ -1532,6 +1578,7 @@ package bz_tb_pkg;
       ro_rx.restart();
       chain.reset();
       regs.reset();
+      trig_rx.best = 1'b0;
       coverage.restart();
       cal_seen.delete();
       pending_cycle.delete();
@@ -1561,12 +1608,14 @@ package bz_tb_pkg;
       run_state = chain.cfg.run;
       chain.cfg = regs.cfg;
       chain.cfg.run = run_state;
+      trig_rx.best = regs.cfg.trig_payload;
     endfunction
 
-    // A transfer that reaches SHAPE's high byte may change the trigger format in any cycle
-    // of the transfer. The chain model takes the format the write is predicted to give as
-    // open from the start of the transfer, so frames are compared while it runs, and the
-    // window is closed with the format written when the transfer ends.
+    // A transfer that reaches SHAPE's high byte or TRIG_PAYLOAD may change the trigger
+    // format in any cycle of the transfer. The chain model takes the format the write is
+    // predicted to give as open from the start of the transfer, so frames are compared
+    // while it runs, and the window is closed with the format written when the transfer
+    // ends.
     task automatic reg_write(input logic [7:0] pointer, input logic [7:0] data[$]);
       bit ok;
       bit [7:0] model_data[$];
@@ -1579,7 +1628,7 @@ package bz_tb_pkg;
       bz_trig_format_t previous;
       longint first;
       first = (lock_cycle >= 0) ? relative(now()) - 2 : -1;
-      previous = shape_format(regs.cfg.shape);
+      previous = cfg_format(regs.cfg);
       shape_write = reaches_shape(pointer, data, predicted);
       opened = shape_write && first >= 0 && predicted != previous;
       if (opened) chain.note_format(first, chain.FormatOpen, predicted);
@@ -1591,34 +1640,42 @@ package bz_tb_pkg;
       foreach (data[i]) model_data.push_back(data[i]);
       regs.i2c_write(pointer, model_data);
       sync_cfg();
-      if (shape_write && predicted != shape_format(regs.cfg.shape))
-        error($sformatf("SHAPE write predicted format %h, register model has %h", predicted,
-                        shape_format(regs.cfg.shape)));
-      if (opened) chain.close_format(relative(now()) + 2, shape_format(regs.cfg.shape));
-      else if (shape_write && first >= 0 && shape_format(regs.cfg.shape) != previous)
-        chain.note_format(first, relative(now()) + 2, shape_format(regs.cfg.shape));
-      else if (shape_write && first < 0) chain.note_format(-1, -1, shape_format(regs.cfg.shape));
+      if (shape_write && predicted != cfg_format(regs.cfg))
+        error($sformatf("SHAPE or TRIG_PAYLOAD write predicted format %h, register model has %h",
+                        predicted, cfg_format(regs.cfg)));
+      if (opened) chain.close_format(relative(now()) + 2, cfg_format(regs.cfg));
+      else if (shape_write && first >= 0 && cfg_format(regs.cfg) != previous)
+        chain.note_format(first, relative(now()) + 2, cfg_format(regs.cfg));
+      else if (shape_write && first < 0) chain.note_format(-1, -1, cfg_format(regs.cfg));
     endtask
 
-    // A write from pointer covers SHAPE's high byte; predicted is the format SHAPE will
-    // then hold, by the model's own refusal rule.
+    // A write from pointer covers SHAPE's high byte or TRIG_PAYLOAD; predicted is the
+    // format they will then give, by the model's own refusal rule.
     function bit reaches_shape(input logic [7:0] pointer, input logic [7:0] data[$],
                                output bz_trig_format_t predicted);
+      bz_trig_format_t written;
       logic [7:0] address;
       logic [7:0] low;
       logic [15:0] value;
       bit found;
       address = pointer;
       low = regs.staged_low.exists(RegShape) ? regs.staged_low[RegShape] : 8'h00;
-      predicted = shape_format(regs.cfg.shape);
+      predicted = cfg_format(regs.cfg);
       found = 0;
       foreach (data[i]) begin
         if (address == RegShape) low = data[i];
         if (address == RegShape + 1) begin
           found = 1;
           value = {data[i], low};
-          if (!regs.cfg.run && model_shape_accepted(value))
-            predicted = shape_format(bz_shape_t'(value[ShapeWidth-1:0]));
+          if (!regs.cfg.run && model_shape_accepted(value)) begin
+            written = shape_format(bz_shape_t'(value[ShapeWidth-1:0]));
+            predicted.link_half = written.link_half;
+            predicted.latent_bits = written.latent_bits;
+          end
+        end
+        if (address == RegTrigPayload) begin
+          found = 1;
+          if (!regs.cfg.run) predicted.payload = data[i][0];
         end
         address = regs.next_pointer(address);
       end

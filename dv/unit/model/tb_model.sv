@@ -244,7 +244,7 @@ module tb_model;
     bit [7:0] expected_reset[bit [7:0]];
     expected_reset = '{
         8'h00: 8'hB2,
-        8'h01: 8'h07,
+        8'h01: 8'h08,
         8'h02: 8'h00,
         8'h03: 8'h00,
         8'h08: 8'd64,
@@ -267,7 +267,8 @@ module tb_model;
         8'h52: 8'hFF,
         8'h53: 8'h07,
         8'h54: 8'h00,
-        8'h5B: 8'h00
+        8'h5B: 8'h00,
+        8'hF4: 8'h00
     };
     foreach (expected_reset[address]) begin
       regs.i2c_write(address, none);
@@ -855,6 +856,184 @@ module tb_model;
     check(chain.counter(CntAccepts) == 2, "accepts counted");
   endtask
 
+  // energy code by its definition: the leading one p from $clog2, exponent p - 5 and
+  // E[p-1:p-6] as mantissa
+  function automatic int code_by_definition(longint energy);
+    int lead;
+    if (energy < 64) return int'(energy);
+    lead = $clog2(energy + 1) - 1;
+    return ((lead - 5) * 64) + int'((energy >> (lead - 6)) % 64);
+  endfunction
+
+  task automatic check_best_code();
+    int previous;
+    int wrong;
+    check(energy_code(0) == 0 && energy_code(63) == 63 && energy_code(64) == 64 &&
+            energy_code(127) == 127 && energy_code(128) == 128 && energy_code(65535) == 703,
+          "codes of 0, 63, 64, 127, 128 and 65,535");
+
+    // first and last energy of every exponent
+    for (int exponent = 1; exponent <= 10; exponent++) begin
+      longint low = longint'(1) << (exponent + 5);
+      longint high = (longint'(2) << (exponent + 5)) - 1;
+      check(energy_code(low) == exponent * 64, $sformatf("first energy %0d of exponent %0d",
+                                                         low, exponent));
+      check(energy_code(high) == exponent * 64 + 63,
+            $sformatf("last energy %0d of exponent %0d", high, exponent));
+      check(code_energy(exponent * 64 + 17) == (longint'(64 + 17) << (exponent - 1)),
+            $sformatf("energy of code %0d", exponent * 64 + 17));
+    end
+
+    // every 16-bit energy: the definition, never decreasing, and the code's energy at or
+    // below the energy with nothing lost below 128
+    previous = 0;
+    wrong = 0;
+    for (longint energy = 0; energy < 65536; energy++) begin
+      int code = energy_code(energy);
+      if (code != code_by_definition(energy) || code < previous || code > 703) wrong++;
+      else if (code_energy(code) > energy || (energy < 128 && code_energy(code) != energy)) wrong++;
+      else if (code < 703 && code_energy(code + 1) <= energy) wrong++;
+      previous = code;
+    end
+    check(wrong == 0, $sformatf("%0d of 65,536 energies with a wrong code", wrong));
+  endtask
+
+  // Reference list: the 64 keys {code, 63 - channel} sorted from the highest, the first
+  // count of them, zero entries for code 0.
+  function automatic bit [95:0] sorted_field(int code[NumChannels], int count);
+    bit [15:0] keys[$];
+    bit [95:0] field = '0;
+    for (int c = 0; c < NumChannels; c++) keys.push_back({10'(code[c]), 6'(63 - c)});
+    keys.rsort();
+    for (int k = 0; k < count; k++) begin
+      if (keys[k][15:6] != 0) field[16*k+:16] = {6'(63 - int'(keys[k][5:0])), keys[k][15:6]};
+    end
+    return field;
+  endfunction
+
+  function automatic bit list_matches(int code[NumChannels], string name);
+    int channel[BestEntries];
+    int entry_code[BestEntries];
+    bit [95:0] full;
+    bit [95:0] half;
+    best_list(code, BestEntries, channel, entry_code);
+    full = best_field_of(channel, entry_code, BestEntries);
+    half = best_field_of(channel, entry_code, BestEntriesHalf);
+    check(full == sorted_field(code, BestEntries),
+          $sformatf("%s: full list %h, sorted keys %h", name, full, sorted_field(code, 6)));
+    check(half == sorted_field(code, BestEntriesHalf) && half[95:32] == '0,
+          $sformatf("%s: half list %h, sorted keys %h", name, half, sorted_field(code, 2)));
+    return full == sorted_field(code, BestEntries);
+  endfunction
+
+  task automatic check_best_list();
+    int code[NumChannels];
+    bz_model_rng rng = new(64'h5EED_0B57);
+    int levels[6] = '{0, 1, 64, 128, 500, 703};
+    int matched;
+
+    // directed lists
+    code = '{default: 0};
+    void'(list_matches(code, "no energy"));
+    check(sorted_field(code, BestEntries) == '0, "no energy gives an all-zero field");
+    code[9] = 3;
+    code[40] = 200;
+    code[63] = 200;
+    void'(list_matches(code, "three channels"));
+    check(sorted_field(code, BestEntries) == {48'd0, 6'd9, 10'd3, 6'd63, 10'd200, 6'd40, 10'd200},
+          "three channels by hand, the lower channel first of equal codes");
+    code = '{default: 0};
+    for (int c = 0; c < 6; c++) code[c] = energy_code(128);
+    code[6] = energy_code(129);
+    void'(list_matches(code, "channels 0 to 5 at 128, channel 6 at 129"));
+    check(sorted_field(code, BestEntries) == {6'd5, 10'd128, 6'd4, 10'd128, 6'd3, 10'd128,
+                                              6'd2, 10'd128, 6'd1, 10'd128, 6'd0, 10'd128},
+          "channel 6 at 129 shares the code of 128 and is left out");
+    // equal codes within one front-end word (channels 16 to 31) and across words
+    code = '{default: 0};
+    foreach (code[c]) if (c % 5 == 2) code[c] = 300;
+    code[17] = 301;
+    void'(list_matches(code, "ties within and across words"));
+    code = '{default: 0};
+    foreach (code[c]) code[c] = 703;
+    void'(list_matches(code, "every channel saturated"));
+
+    // drawn lists, codes from a few levels so that ties are common
+    matched = 0;
+    for (int n = 0; n < 500; n++) begin
+      foreach (code[c]) begin
+        if (n % 2 == 0) code[c] = levels[rng.range(0, 5)];
+        else code[c] = (rng.range(0, 3) == 0) ? int'(rng.range(0, 703)) : 0;
+      end
+      matched += list_matches(code, $sformatf("drawn list %0d", n));
+    end
+    check(matched == 500, "every drawn list equal to the sorted keys");
+  endtask
+
+  // The encoder's list from a capture with GAIN 16 (1.0) on channels 60 to 63 and 256
+  // elsewhere: zero suppression and the dead-channel mask set energies to 0, and a
+  // saturated channel reaches code 703.
+  task automatic check_best_capture();
+    bz_model_params params = plain_capture();
+    bz_cfg_t cfg = bz_model_params::default_cfg();
+    bz_model_frame frame = new();
+    bz_enc_result res;
+    int code[NumChannels];
+    trig_frame_t frame_best;
+    trig_frame_t frame_latents;
+    bz_trig_format_t format;
+    bit [95:0] half_field;
+    foreach (frame.x[c]) frame.x[c] = sample_t'(10 + c);
+    frame.x[3] = 12'd4095;
+    frame.x[30] = 12'd4095;
+    frame.x[50] = 12'd4000;
+    frame.x[20] = 12'd3000;
+    params.words[ParamGainBase+3] = 16'hFFFF;
+    params.words[ParamGainBase+30] = 16'hFFFF;
+    params.words[ParamZsThresholdBase+50] = 16'd64001;
+    foreach (frame.x[c]) begin
+      if (c >= 60) params.words[ParamGainBase+c] = 16'd16;
+      else if (c != 3 && c != 30 && c != 50 && c != 20)
+        params.words[ParamZsThresholdBase+c] = 16'hFFFF;
+    end
+    cfg.dead_mask[30] = 1'b1;
+    res = bz_encoder_model::encode(params, cfg, frame);
+    foreach (code[c]) code[c] = energy_code(res.masked[c] ? 0 : res.e[c]);
+    check(res.best_energy[3] == 65535 && res.best_code[3] == 703, "saturated channel at 703");
+    check(res.best_energy[30] == 0 && res.best_energy[50] == 0,
+          "masked and zero-suppressed channels at 0");
+    check(res.best_field(1'b0) == sorted_field(code, BestEntries) &&
+            res.best_field(1'b1) == sorted_field(code, BestEntriesHalf),
+          $sformatf("capture list %h", res.best_field(1'b0)));
+    check(res.best_field(1'b0) == {6'd60, 10'd70, 6'd61, 10'd71, 6'd62, 10'd72, 6'd63, 10'd73,
+                                   6'd20, 10'(energy_code(48000)), 6'd3, 10'd703},
+          "capture list by hand");
+
+    // both payloads of one result differ in the latent field only
+    half_field = res.best_field(1'b1);
+    check(half_field == {64'd0, 6'd20, 10'(energy_code(48000)), 6'd3, 10'd703},
+          "half list, the first two entries");
+    format = TrigFormatReset;
+    for (int half = 0; half < 2; half++) begin
+      format.link_half = half[0];
+      format.payload = PayloadLatents;
+      frame_latents = bz_trig_builder::data_frame_in(format, 8'h21, 2'b10,
+                                                     res.latent_field(format), 10'd77, 1'b0, 1'b0);
+      format.payload = PayloadBest;
+      frame_best = bz_trig_builder::data_frame_in(format, 8'h21, 2'b10, res.latent_field(format),
+                                                  10'd77, 1'b0, 1'b0);
+      if (half == 0)
+        check(frame_best[115:20] == res.best_field(1'b0) &&
+                frame_best[127:116] == frame_latents[127:116] &&
+                frame_best[19:8] == frame_latents[19:8], "full frame of the list");
+      else
+        check(frame_best[51:20] == half_field[31:0] && half_field[95:32] == '0 &&
+                frame_best[127:52] == frame_latents[127:52] &&
+                frame_best[19:8] == frame_latents[19:8], "half frame of the list");
+      check(frame_best[7:0] == bz_model_crc::crc8_in(frame_best, half[0]), "list frame crc-8");
+    end
+  endtask
+
   // half frame worked by hand: tag 5A, anomaly 01, eight 4-bit latents, energy 155,
   // throttle set, which gives field 5E3087F1 and crc-8 DD
   task automatic check_half_frame();
@@ -1023,6 +1202,51 @@ module tb_model;
             bz_model_crc::crc8_frame(frame) == frame[7:0], "slot 21 full data frame");
     check(chain.frame(17)[127:64] == '0 && chain.frame(18)[51:20] == 32'h2CEA_7D0E,
           "slots 17 and 18 stay on the half link");
+  endtask
+
+  // TRIG_PAYLOAD to the list at cycle 100 and back at 200, 4-bit latents on the full link.
+  // The encoder selects by the value of cycle 17 and the framer packs by that of cycle 29,
+  // so slots 18 to 20 pass the latent vector through and slots 43 to 45 pack the list.
+  task automatic check_payload_chain();
+    bz_model_params params = new();
+    bz_chain_model chain;
+    bz_trig_format_t latents;
+    bz_trig_format_t best;
+    trig_frame_t frame;
+    bit [95:0] field;
+    bit [95:0] list;
+    params.draw(12);
+    chain = new(params);
+    chain.cfg = bz_model_params::draw_cfg();
+    chain.cfg.align_len = 8'd0;
+    chain.cfg.prbs_len = 16'd0;
+    chain.cfg.shape = make_format_shape(2, 8, 16, 8, 4, 1'b0);
+    latents = cfg_format(chain.cfg);
+    best = latents;
+    best.payload = PayloadBest;
+    chain.note_format(-1, -1, latents);
+    chain.note_format(100, 100, best);
+    chain.note_format(200, 200, latents);
+    chain.note_run(0, 1'b1);
+    for (int s = 0; s < 60; s++) void'(format_step(chain));
+    for (int s = 10; s < 50; s++) begin
+      bz_enc_result res = chain.history[s].enc;
+      frame = chain.frame(s);
+      list = res.best_bits();
+      if (s <= 17 || s >= 46) field = bz_trig_builder::pack_latents(res.latent, 16, latents);
+      else if (s <= 20) field = 96'(res.latent_bits());
+      else if (s <= 42) field = list;
+      else begin
+        field = '0;
+        for (int k = 0; k < 16; k++) field[4*k+:4] = list[6*k+:4];
+      end
+      check(frame[115:20] == field && frame[127:126] == TrigHeaderData &&
+              frame[19:10] == 10'(res.esum) && bz_model_crc::crc8_frame(frame) == frame[7:0],
+            $sformatf("slot %0d field %h, expected %h", s, frame[115:20], field));
+      check(chain.history[s].select_best == (s >= 21 && s <= 45) &&
+              chain.history[s].format.payload == (s >= 18 && s <= 42),
+            $sformatf("slot %0d selected and packed payload", s));
+    end
   endtask
 
   // latents of a 3-bit width are the 6-bit ones saturated to -4 to 3
@@ -1543,9 +1767,13 @@ module tb_model;
     check_readout();
     check_half_frame();
     check_packing();
+    check_best_code();
+    check_best_list();
+    check_best_capture();
     check_prbs_widths();
     check_shape_rule();
     check_format_chain();
+    check_payload_chain();
     check_latent_width();
     check_hist_bins();
     check_hist_counting();
