@@ -351,14 +351,13 @@ module bz_watchdog
 
   always_comb begin
     tag_d = tag_q;
+    // The slot flag is left as it is. No unit reads tag_unsync before the record has
+    // locked, and the first locked cycle is a slot step, which forms the flag again.
     if (grid_hold) begin
-      tag_d = '{
-          unsync: 1'b1,
-          crossing_seen: 1'b0,
-          period_seen: 1'b0,
-          slot_unsync: 1'b1,
-          relock: 1'b1
-      };
+      tag_d.unsync = 1'b1;
+      tag_d.crossing_seen = 1'b0;
+      tag_d.period_seen = 1'b0;
+      tag_d.relock = 1'b1;
     end else begin
       if (slot_step && tag_q.unsync) begin
         tag_d.crossing_seen = tag_q.crossing_seen || cmd_i.crossing_reset;
