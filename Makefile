@@ -113,6 +113,8 @@ CAMPAIGN_MASK ?= 910420881D08428B
 # these seeds run on the half link, with the widest latents that fit its 32-bit field
 # (2 bits for 16 latents, 4 bits for the eight latents of CAMPAIGN_SHAPE)
 CAMPAIGN_HALF_SEEDS ?= 101 103
+# these seeds send the best-choice list in place of the latents
+CAMPAIGN_BEST_SEEDS ?= 102 104
 
 top-campaign:
 	@mkdir -p $(BUILD)/top
@@ -135,8 +137,11 @@ campaign-long:
 		half=; for halved in $(CAMPAIGN_HALF_SEEDS); do \
 			if [ $$halved = $$seed ]; then half=+CAMPAIGN_HALF; fi; \
 		done; \
+		best=; for listed in $(CAMPAIGN_BEST_SEEDS); do \
+			if [ $$listed = $$seed ]; then best=+CAMPAIGN_BEST; fi; \
+		done; \
 		./Vtb +verilator+seed+$$seed +verilator+rand+reset+2 +SEED=$$seed $(CAMPAIGN_ARGS) \
-			+TEST=campaign +UPSETS=$(CAMPAIGN_UPSETS) $$shape $$mask $$half > campaign_long_$$seed.log 2>&1 & \
+			+TEST=campaign +UPSETS=$(CAMPAIGN_UPSETS) $$shape $$mask $$half $$best > campaign_long_$$seed.log 2>&1 & \
 	done; wait; status=0; for seed in $(CAMPAIGN_SEEDS); do \
 		if grep -q '^TEST PASSED' campaign_long_$$seed.log; then result=PASS; else result=FAIL; status=1; fi; \
 		grep '^campaign:' campaign_long_$$seed.log | sed -e "s/^campaign:/seed $$seed:/"; \
@@ -225,7 +230,7 @@ gate-rtl:
 # place and route of single blocks with the OpenROAD flow, outside the per-landing check
 PNR_BLOCK ?= bz_latency_buffer bz_capture_lane bz_scorer bz_conv_filter bz_dense_latent \
 	bz_dec_dense_group bz_dec_tconv_filter bz_dec_error bz_dec_act_delay bz_trig_framer \
-	bz_score_hist bz_watchdog
+	bz_score_hist bz_watchdog bz_best_choice
 PNR_CORES ?= 4
 
 pnr:

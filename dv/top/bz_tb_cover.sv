@@ -26,6 +26,8 @@ module bz_tb_cover
     input bz_verdict_t   verdict,
     input bz_trig_req_t  trig_req,
     input logic          trig_first,
+    input logic          trig_valid,
+    input logic   [31:0] trig_data,
     input logic          sda_oe
 );
 
@@ -504,5 +506,179 @@ module bz_tb_cover
 
   cov_wd_enter_run_waited_for_restoring :
   cover property (@(posedge clk) disable iff (!rst_n) request_while_restoring && run_state);
+
+  // Best-choice lists at the port. A frame counts when it is a clean data frame and the run
+  // state, TRIG_PAYLOAD 1 and the link have been held since before its slot began, so that
+  // the list was selected and packed in that payload.
+  localparam int BestSettledCycles = 48;
+
+  logic [5:0] best_held;
+  logic [1:0] best_word;
+  logic [95:0] best_words;
+  logic best_link_half;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_held <= '0;
+      best_word <= '0;
+      best_words <= '0;
+      best_link_half <= 1'b0;
+    end else begin
+      best_link_half <= cfg_voted.shape.link_half;
+      if (!run_state || !cfg_voted.trig_payload || cfg_voted.shape.link_half != best_link_half)
+        best_held <= '0;
+      else if (best_held != '1) best_held <= best_held + 6'd1;
+      if (trig_valid) begin
+        best_words <= {best_words[63:0], trig_data};
+        best_word <= trig_first ? 2'd1 : best_word + 2'd1;
+      end
+    end
+  end
+
+  logic [127:0] best_full;
+  logic [63:0] best_half;
+  logic best_frame;
+  logic [95:0] best_field;
+  logic [BestEntries-1:0] best_filled;
+  logic [BestEntries-1:0] best_zero;
+  logic best_tie_within;
+  logic best_tie_across;
+  logic [10:0] best_exponents;
+  int best_count;
+
+  assign best_full = {best_words, trig_data};
+  assign best_half = {best_words[79:64], best_words[47:32], best_words[15:0], trig_data[15:0]};
+
+  always_comb begin
+    logic header_data;
+    logic suspect;
+    if (cfg_voted.shape.link_half) begin
+      header_data = best_half[63:62] == 2'b10;
+      suspect = best_half[9];
+      best_field = 96'(best_half[51:20]);
+      best_count = BestEntriesHalf;
+    end else begin
+      header_data = best_full[127:126] == 2'b10;
+      suspect = best_full[9];
+      best_field = best_full[115:20];
+      best_count = BestEntries;
+    end
+    best_frame = trig_valid && !trig_first && best_word == 2'd3 && header_data && !suspect &&
+        best_held >= 6'(BestSettledCycles);
+    best_tie_within = 1'b0;
+    best_tie_across = 1'b0;
+    best_exponents = '0;
+    for (int k = 0; k < BestEntries; k++) begin
+      bz_best_entry_t entry;
+      entry = bz_best_entry_t'(best_field[BestEntryWidth*k+:BestEntryWidth]);
+      best_filled[k] = best_frame && k < best_count && entry.code != 0;
+      best_zero[k] = best_frame && k < best_count && entry == '0;
+      if (best_filled[k] && entry.code[BestCodeWidth-1-:BestExpWidth] <= 4'd10)
+        best_exponents[entry.code[BestCodeWidth-1-:BestExpWidth]] = 1'b1;
+      if (k > 0 && best_filled[k]) begin
+        bz_best_entry_t previous;
+        previous = bz_best_entry_t'(best_field[BestEntryWidth*(k-1)+:BestEntryWidth]);
+        if (previous.code == entry.code) begin
+          if (previous.channel[5:4] == entry.channel[5:4]) best_tie_within = 1'b1;
+          else best_tie_across = 1'b1;
+        end
+      end
+    end
+  end
+
+  cov_best_full_link :
+  cover property (@(posedge clk) disable iff (!rst_n) best_frame && !cfg_voted.shape.link_half);
+
+  cov_best_half_link :
+  cover property (@(posedge clk) disable iff (!rst_n) best_frame && cfg_voted.shape.link_half);
+
+  cov_best_full_entry0_filled :
+  cover property (@(posedge clk) disable iff (!rst_n) !cfg_voted.shape.link_half && best_filled[0]);
+
+  cov_best_full_entry1_filled :
+  cover property (@(posedge clk) disable iff (!rst_n) !cfg_voted.shape.link_half && best_filled[1]);
+
+  cov_best_full_entry2_filled :
+  cover property (@(posedge clk) disable iff (!rst_n) !cfg_voted.shape.link_half && best_filled[2]);
+
+  cov_best_full_entry3_filled :
+  cover property (@(posedge clk) disable iff (!rst_n) !cfg_voted.shape.link_half && best_filled[3]);
+
+  cov_best_full_entry4_filled :
+  cover property (@(posedge clk) disable iff (!rst_n) !cfg_voted.shape.link_half && best_filled[4]);
+
+  cov_best_full_entry5_filled :
+  cover property (@(posedge clk) disable iff (!rst_n) !cfg_voted.shape.link_half && best_filled[5]);
+
+  cov_best_full_entry0_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) !cfg_voted.shape.link_half && best_zero[0]);
+
+  cov_best_full_entry1_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) !cfg_voted.shape.link_half && best_zero[1]);
+
+  cov_best_full_entry2_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) !cfg_voted.shape.link_half && best_zero[2]);
+
+  cov_best_full_entry3_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) !cfg_voted.shape.link_half && best_zero[3]);
+
+  cov_best_full_entry4_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) !cfg_voted.shape.link_half && best_zero[4]);
+
+  cov_best_full_entry5_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) !cfg_voted.shape.link_half && best_zero[5]);
+
+  cov_best_half_entry0_filled :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_voted.shape.link_half && best_filled[0]);
+
+  cov_best_half_entry1_filled :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_voted.shape.link_half && best_filled[1]);
+
+  cov_best_half_entry0_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_voted.shape.link_half && best_zero[0]);
+
+  cov_best_half_entry1_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_voted.shape.link_half && best_zero[1]);
+
+  // equal codes in neighbouring entries, the two channels in one front-end word or in two
+  cov_best_tie_within_word :
+  cover property (@(posedge clk) disable iff (!rst_n) best_tie_within);
+
+  cov_best_tie_across_words :
+  cover property (@(posedge clk) disable iff (!rst_n) best_tie_across);
+
+  // exponent of a sent entry, bits 9:6 of its code
+  cov_best_exponent0 :
+  cover property (@(posedge clk) disable iff (!rst_n) best_exponents[0]);
+
+  cov_best_exponent1 :
+  cover property (@(posedge clk) disable iff (!rst_n) best_exponents[1]);
+
+  cov_best_exponent2 :
+  cover property (@(posedge clk) disable iff (!rst_n) best_exponents[2]);
+
+  cov_best_exponent3 :
+  cover property (@(posedge clk) disable iff (!rst_n) best_exponents[3]);
+
+  cov_best_exponent4 :
+  cover property (@(posedge clk) disable iff (!rst_n) best_exponents[4]);
+
+  cov_best_exponent5 :
+  cover property (@(posedge clk) disable iff (!rst_n) best_exponents[5]);
+
+  cov_best_exponent6 :
+  cover property (@(posedge clk) disable iff (!rst_n) best_exponents[6]);
+
+  cov_best_exponent7 :
+  cover property (@(posedge clk) disable iff (!rst_n) best_exponents[7]);
+
+  cov_best_exponent8 :
+  cover property (@(posedge clk) disable iff (!rst_n) best_exponents[8]);
+
+  cov_best_exponent9 :
+  cover property (@(posedge clk) disable iff (!rst_n) best_exponents[9]);
+
+  cov_best_exponent10 :
+  cover property (@(posedge clk) disable iff (!rst_n) best_exponents[10]);
 
 endmodule

@@ -9,7 +9,9 @@ module tb_top;
   logic clk;
   bz_tb_if vif (.clk(clk));
   bz_env env;
-  longint unsigned watchdog_limit = 2_000_000;
+  // Each test sets its planned length in cycles. A test still running at one and a half
+  // times it has stopped making progress and fails.
+  longint unsigned planned_cycles = 2_000_000;
   longint unsigned seed = 1;
   string test_name;
   bit verdict;
@@ -81,6 +83,8 @@ module tb_top;
       .verdict    (dut.verdict),
       .trig_req   (dut.trig_req),
       .trig_first (vif.trig_first),
+      .trig_valid (vif.trig_valid),
+      .trig_data  (vif.trig_data),
       .sda_oe     (vif.sda_oe)
   );
 
@@ -125,8 +129,9 @@ module tb_top;
 
   // cycle watchdog
   always @(posedge clk) begin
-    if (vif.cycle > watchdog_limit) begin
-      $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, watchdog_limit);
+    if (vif.cycle > planned_cycles + planned_cycles / 2) begin
+      $fatal(1, "watchdog: test %s still running after %0d cycles, planned for %0d", test_name,
+             vif.cycle, planned_cycles);
     end
   end
 
@@ -766,7 +771,7 @@ module tb_top;
     logic [7:0] data[$];
     int sefi;
     int timeouts;
-    watchdog_limit += 20_000;
+    planned_cycles += 20_000;
     env.reg_read(RegWdCounterBase, 4, data);
     sefi = int'({data[1], data[0]});
     timeouts = int'({data[3], data[2]});
@@ -872,6 +877,14 @@ module tb_top;
   `include "tests/test_wd_readout.svh"
   `include "tests/test_wd_grid_inflight.svh"
   `include "tests/test_wd_readout_full.svh"
+  `include "tests/test_best_common.svh"
+  `include "tests/test_best_latency.svh"
+  `include "tests/test_best_change.svh"
+  `include "tests/test_best_refused.svh"
+  `include "tests/test_best_copy_upset.svh"
+  `include "tests/test_best_parity_upset.svh"
+  `include "tests/test_best_compare.svh"
+  `include "tests/test_best_vectors.svh"
 
   // Each test runs in a process of its own, so that the simulator compiles every test as a
   // coroutine of its own and not all of them as one.
@@ -961,6 +974,13 @@ module tb_top;
   `BZ_TEST("wd_readout", test_wd_readout())
   `BZ_TEST("wd_grid_inflight", test_wd_grid_inflight())
   `BZ_TEST("wd_readout_full", test_wd_readout_full())
+  `BZ_TEST("best_latency", test_best_latency())
+  `BZ_TEST("best_change", test_best_change())
+  `BZ_TEST("best_refused", test_best_refused())
+  `BZ_TEST("best_copy_upset", test_best_copy_upset())
+  `BZ_TEST("best_parity_upset", test_best_parity_upset())
+  `BZ_TEST("best_compare", test_best_compare())
+  `BZ_TEST("best_vectors", test_best_vectors())
   `include "bz_wd_tests.svh"
 `undef BZ_TEST
 

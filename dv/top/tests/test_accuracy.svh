@@ -119,7 +119,7 @@ task automatic test_accuracy();
   logic [7:0] mode[$];
   logic [127:0] capture;
 
-  watchdog_limit = 2_000_000;
+  planned_cycles = 2_000_000;
   if (!$value$plusargs("ACCURACY_FRAMES=%s", frame_path)) frame_path = "accuracy_frames.hex";
   if (!$value$plusargs("ACCURACY_LATENTS=%s", latent_path)) latent_path = "accuracy_latents.txt";
   if (!$value$plusargs("ACCURACY_DECODER=%s", decoder_path))

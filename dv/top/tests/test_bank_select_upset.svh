@@ -49,7 +49,7 @@ task automatic test_bank_select_upset();
   logic [7:0] sticky;
   int indices[$];
   rng = new(seed + 2000);
-  watchdog_limit = 400_000;
+  planned_cycles = 400_000;
   env.ro_rx.ready_percent = 100;
   bring_up(64);
   up_start();

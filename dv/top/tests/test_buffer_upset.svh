@@ -4,7 +4,7 @@ task automatic test_buffer_upset();
   int indices[$];
   int extra[NumCounters];
   int events;
-  watchdog_limit = 80_000;
+  planned_cycles = 80_000;
   env.ro_rx.ready_percent = 100;
   bring_up(64);
 

@@ -25,7 +25,8 @@ task automatic campaign_bring_up_decoder(input int latency, input logic [3:0] mo
                                          input bit draw = 1'b1,
                                          input logic [15:0] shape = 16'(ShapeReset),
                                          input logic [NumChannels-1:0] mask = '0,
-                                         input logic [7:0] hist_setup = 8'(HistSetupReset));
+                                         input logic [7:0] hist_setup = 8'(HistSetupReset),
+                                         input bit best = 1'b0);
   bit shaped;
   shaped = shape[ShapeWidth-1:0] != ShapeReset;
   if (draw) env.params.draw_decoder(seed * 7 + 6);
@@ -45,6 +46,11 @@ task automatic campaign_bring_up_decoder(input int latency, input logic [3:0] mo
   end
   env.write_anomaly_mode(mode);
   if (hist_setup != 8'(HistSetupReset)) env.hist_write_setup(hist_setup);
+  if (best) begin
+    logic [7:0] data[$];
+    data = {8'(PayloadBest)};
+    env.write_setting(RegTrigPayload, data);
+  end
   env.enter_run();
   env.start_frames(env.now() + 100);
   env.wait_until(env.now() + 104);
@@ -290,6 +296,7 @@ task automatic test_campaign();
   logic [3:0] mode;
   logic [15:0] shape;
   logic [NumChannels-1:0] mask;
+  bit best;
   campaign_rng = new(seed + 2600);
   campaign_control_rng = new(seed + 2700);
   upsets = 120;
@@ -302,6 +309,7 @@ task automatic test_campaign();
   void'($value$plusargs("CAMPAIGN_SHAPE=%h", shape));
   mask = '0;
   void'($value$plusargs("CAMPAIGN_MASK=%h", mask));
+  best = $test$plusargs("CAMPAIGN_BEST");
 
   // half link at the widest latents that the shape's latents fit into 32 bits
   if ($test$plusargs("CAMPAIGN_HALF")) begin
@@ -361,16 +369,19 @@ task automatic test_campaign();
   // the decoder takes part in every anomaly bit of some seeds and in one of others
   mode[1:0] = 2'(1 + campaign_rng.below(3));
   mode[3:2] = 2'(campaign_rng.below(4));
-  $display("campaign: ANOMALY_MODE %h, SHAPE %h, DEAD_MASK %h", mode, shape, mask);
+  $display("campaign: ANOMALY_MODE %h, SHAPE %h, DEAD_MASK %h, TRIG_PAYLOAD %0d", mode, shape, mask,
+           best);
 
-  watchdog_limit = 200_000 + longint'(upsets) * longint'(gap_max + 20);
+  planned_cycles = 200_000 + longint'(upsets) * longint'(gap_max + 20);
   env.ro_rx.ready_percent = 70;
   campaign_bring_up_decoder(64, mode, 1'b1, shape, mask,
-                            hist_setup_byte(HistSourceScore, CampaignHistShift, 1'b1));
+                            hist_setup_byte(HistSourceScore, CampaignHistShift, 1'b1), best);
   if (env.chain.cfg.shape != bz_shape_t'(shape[ShapeWidth-1:0]))
     $fatal(1, "campaign: SHAPE %h did not reach the model", shape);
   if (env.chain.cfg.dead_mask != mask)
     $fatal(1, "campaign: DEAD_MASK %h did not reach the model", mask);
+  if (env.chain.cfg.trig_payload != best)
+    $fatal(1, "campaign: TRIG_PAYLOAD %0d did not reach the model", best);
   env.upset_mode = 1'b1;
   env.trig_rx.crc_judged = 1'b1;
   env.ro_rx.crc_judged = 1'b1;

@@ -21,7 +21,7 @@ task automatic test_conv_shift_upset();
   int tmr_after;
   int indices[$];
   rng = new(seed + 1700);
-  watchdog_limit = 200_000;
+  planned_cycles = 200_000;
   env.ro_rx.ready_percent = 100;
   bring_up(64);
   up_start();

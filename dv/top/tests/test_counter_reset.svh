@@ -4,7 +4,7 @@ task automatic test_counter_reset();
   int indices[$];
   int accepts;
   rng = new(seed + 400);
-  watchdog_limit = 60_000;
+  planned_cycles = 60_000;
   env.ro_rx.ready_percent = 85;
   prepare();
   env.write_settings(36);

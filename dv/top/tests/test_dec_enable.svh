@@ -114,7 +114,7 @@ task automatic test_dec_enable();
   int enc_single[2] = '{ParamDenseWeightBase + 300, ParamConvBiasBase + 2};
   int enc_double[2] = '{ParamDenseWeightBase + 900, ParamMeanBase + 3};
   rng = new(seed + 2300);
-  watchdog_limit = 300_000;
+  planned_cycles = 300_000;
   env.ro_rx.ready_percent = 100;
 
   // encoder words by deposit, the decoder's golden sram random

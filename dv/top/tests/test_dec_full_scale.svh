@@ -88,7 +88,7 @@ task automatic test_dec_full_scale();
   int found;
   int indices[$];
   rng = new(seed + 2200);
-  watchdog_limit = 400_000;
+  planned_cycles = 400_000;
   env.ro_rx.ready_percent = 100;
   dfs_draw_encoder(rng);
   dfs_draw_decoder(rng);

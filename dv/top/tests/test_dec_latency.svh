@@ -35,7 +35,7 @@ task automatic test_dec_latency();
   int indices[$];
   logic [3:0] modes[3];
   int lengths[3] = '{2000, 1600, 1600};
-  watchdog_limit = 200_000;
+  planned_cycles = 200_000;
   env.ro_rx.ready_percent = 100;
   env.digitizer.full_scale_percent = 10;
   env.params.draw_decoder(seed * 7 + 6);

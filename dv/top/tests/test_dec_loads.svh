@@ -110,7 +110,7 @@ task automatic test_dec_loads();
   int value;
   int indices[$];
   rng = new(seed + 2400);
-  watchdog_limit = 1_500_000;
+  planned_cycles = 1_500_000;
   env.params.draw_decoder(seed * 7 + 6);
   prepare_both();
   dl_initial = env.params.copy();

@@ -569,7 +569,7 @@ task automatic test_dec_param_upset();
   logic [GoldenCodeWidth-1:0] code;
   int activation_registers;
   rng = new(seed + 3100);
-  watchdog_limit = 2_000_000;
+  planned_cycles = 2_000_000;
   env.ro_rx.ready_percent = 100;
   campaign_bring_up_decoder(64, {ModeBoth, ModeReconstruction});
   du_start();

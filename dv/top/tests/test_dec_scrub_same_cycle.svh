@@ -354,7 +354,7 @@ task automatic test_dec_scrub_same_cycle();
   longint deposit_cycle;
   logic [NumSticky-1:0] sticky;
   rng = new(seed + 3200);
-  watchdog_limit = 1_500_000;
+  planned_cycles = 1_500_000;
   env.ro_rx.ready_percent = 100;
 
   // both reconstruction thresholds at zero, so that a high word of 0xFF turns the bit off

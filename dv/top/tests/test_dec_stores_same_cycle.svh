@@ -121,7 +121,7 @@ task automatic test_dec_stores_same_cycle();
   logic [NumSticky-1:0] added;
   logic [NumSticky-1:0] flags;
   rng = new(seed + 2500);
-  watchdog_limit = 200_000;
+  planned_cycles = 200_000;
   env.ro_rx.ready_percent = 100;
   env.params.draw_decoder(seed * 7 + 6);
 

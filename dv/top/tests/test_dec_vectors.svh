@@ -148,7 +148,7 @@ task automatic test_dec_vectors();
   int low;
   int high;
   int window;
-  watchdog_limit = 900_000;
+  planned_cycles = 900_000;
   env.ro_rx.ready_percent = 100;
   dv_dir = cases_dir();
   if (!env.params.load_hex({dv_dir, "/params.hex"})) $fatal(1, "dec_vectors: params.hex incomplete");

@@ -30,7 +30,7 @@ task automatic test_dense_select_upset();
   longint fault_cycle;
   int indices[$];
   rng = new(seed + 1700);
-  watchdog_limit = 200_000;
+  planned_cycles = 200_000;
   env.ro_rx.ready_percent = 100;
   bring_up(64);
   up_start();

@@ -1,7 +1,7 @@
 task automatic test_fast_commands();
   int slot;
   int indices[$];
-  watchdog_limit = 80_000;
+  planned_cycles = 80_000;
   env.ro_rx.ready_percent = 90;
   prepare();
   env.write_settings(64);

@@ -60,7 +60,7 @@ task automatic test_format_compat();
   string dir;
   int frames_before;
   int half_before;
-  watchdog_limit = 1_500_000;
+  planned_cycles = 1_500_000;
   env.ro_rx.ready_percent = 100;
   env.quiet = 1'b1;
   dir = cases_dir();

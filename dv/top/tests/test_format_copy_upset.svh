@@ -271,7 +271,7 @@ task automatic test_format_copy_upset();
   int flips;
   rng = new(seed + 5100);
   fcu_accept_rng = new(seed + 5110);
-  watchdog_limit = 600_000;
+  planned_cycles = 600_000;
   env.ro_rx.ready_percent = 100;
   if (!fcu_find_copies()) pass_or_fail(0, 0);
 

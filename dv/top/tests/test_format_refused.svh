@@ -26,7 +26,7 @@ endtask
 task automatic test_format_refused();
   int indices[$];
   int refused_before;
-  watchdog_limit = 2_000_000;
+  planned_cycles = 2_000_000;
   env.ro_rx.ready_percent = 100;
   env.quiet = 1'b1;
   sr_refused = 0;
@@ -35,7 +35,7 @@ task automatic test_format_refused();
   // configuration state under traffic, every frame suspect
   bring_up(64, 1'b0, 100);
   sr_shape = 16'(ShapeReset);
-  sr_expect(RegVersion, 1, 8'h07, "VERSION");
+  sr_expect(RegVersion, 1, 8'h08, "VERSION");
   sr_expect(RegShape, 2, 16'h07FF, "SHAPE after reset");
   sr_expect(RegCounterBase + 8'(2 * CntRefusedWrites), 2, 0, "REFUSED_WRITES after reset");
 

@@ -268,7 +268,7 @@ task automatic test_format_vectors();
   string dir;
   int indices[$];
   int total;
-  watchdog_limit = 1_500_000;
+  planned_cycles = 1_500_000;
   env.ro_rx.ready_percent = 100;
   dir = cases_dir();
   indices = {CntFramingErrors, CntSuspectFrames, CntParityHits, CntDecParityHits,

@@ -36,7 +36,7 @@ task automatic test_framer_word_upset();
   logic [7:0] sticky;
   int indices[$];
   rng = new(seed + 2800);
-  watchdog_limit = 150_000;
+  planned_cycles = 150_000;
   env.ro_rx.ready_percent = 100;
 
   // targets by name from the elaborated design

@@ -10,7 +10,7 @@ task automatic test_full_load(input int store, input int part, input int parts);
   int last;
   int chunk;
   int accepts;
-  watchdog_limit = 2_500_000;
+  planned_cycles = 2_500_000;
   env.ro_rx.ready_percent = 80;
   env.params.draw_decoder(seed * 7 + 6);
   total = (store == EncoderStore) ? ParamWords : DecParamWords;

@@ -55,7 +55,7 @@ task automatic test_full_scale();
   int anomalies[2];
   int indices[$];
   rng = new(seed + 1600);
-  watchdog_limit = 200_000;
+  planned_cycles = 200_000;
   env.ro_rx.ready_percent = 100;
   up_draw_strong(rng);
   cfg = bz_model_params::draw_cfg();

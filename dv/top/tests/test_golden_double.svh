@@ -17,7 +17,7 @@ task automatic test_golden_double();
   longint load_cycle;
   int load_window;
   int indices[$];
-  watchdog_limit = 400_000;
+  planned_cycles = 400_000;
   env.ro_rx.ready_percent = 100;
   bring_up(64);
   up_start();

@@ -411,7 +411,7 @@ task automatic test_half_latency();
   int data[3];
   int training[3];
   int total;
-  watchdog_limit = 500_000;
+  planned_cycles = 500_000;
   env.ro_rx.ready_percent = 80;
 
   // 16 latents of 2 bits, 5 of 6 bits, and 8 of 4 bits at stride 1, all on the half link

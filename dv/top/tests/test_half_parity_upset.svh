@@ -272,7 +272,7 @@ endtask
 task automatic test_half_parity_upset();
   bz_rng rng;
   rng = new(seed + 5200);
-  watchdog_limit = 400_000;
+  planned_cycles = 400_000;
   env.ro_rx.ready_percent = 100;
   if (!hpu_find_registers()) pass_or_fail(0, 0);
   hpu_flips = 0;

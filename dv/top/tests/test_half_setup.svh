@@ -19,7 +19,7 @@ task automatic test_half_setup();
   int early_full;
   int from_reset;
   int unsigned seen_before;
-  watchdog_limit = 300_000;
+  planned_cycles = 300_000;
   env.ro_rx.ready_percent = 100;
   shape = 16'(make_format_shape(2, 8, 8, 8, 4, 1'b1));
 

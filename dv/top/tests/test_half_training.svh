@@ -53,7 +53,7 @@ task automatic test_half_training();
   int data_seen;
   int restarts;
   logic [15:0] shape;
-  watchdog_limit = 300_000;
+  planned_cycles = 300_000;
   env.ro_rx.ready_percent = 100;
   shape = 16'(make_format_shape(2, 8, 8, 8, 4, 1'b1));
   bring_up_shape(64, shape);

@@ -172,7 +172,7 @@ task automatic test_hist_parity_upset();
   bz_hist_setup_t setting;
   int planned;
   rng = new(seed + 4800);
-  watchdog_limit = 1_500_000;
+  planned_cycles = 1_500_000;
   env.ro_rx.ready_percent = 100;
   env.digitizer.full_scale_percent = 10;
   env.quiet = 1'b1;

@@ -5,7 +5,7 @@ task automatic test_hist_reset();
   int planned;
   int indices[$];
   rng = new(seed + 4300);
-  watchdog_limit = 1_000_000;
+  planned_cycles = 1_000_000;
   env.ro_rx.ready_percent = 100;
   env.quiet = 1'b1;
   planned = 0;

@@ -47,7 +47,7 @@ task automatic test_hist_saturation();
   int words[$];
   longint deposit_cycle;
   rng = new(seed + 4500);
-  watchdog_limit = 1_500_000;
+  planned_cycles = 1_500_000;
   env.ro_rx.ready_percent = 100;
   env.digitizer.full_scale_percent = 10;
   env.quiet = 1'b1;

@@ -16,7 +16,7 @@ task automatic test_hist_settings();
   logic [7:0] data[$];
   int planned;
   int seq_before;
-  watchdog_limit = 1_500_000;
+  planned_cycles = 1_500_000;
   env.ro_rx.ready_percent = 100;
   env.digitizer.full_scale_percent = 10;
   env.quiet = 1'b1;

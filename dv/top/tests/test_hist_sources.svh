@@ -13,7 +13,7 @@ endfunction
 task automatic test_hist_sources();
   int planned;
   int window;
-  watchdog_limit = 1_500_000;
+  planned_cycles = 1_500_000;
   env.ro_rx.ready_percent = 100;
   env.digitizer.full_scale_percent = 10;
   env.quiet = 1'b1;

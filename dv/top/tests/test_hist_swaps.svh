@@ -29,7 +29,7 @@ task automatic test_hist_swaps();
   int straddle_slot;
   int seq_before;
   rng = new(seed + 4100);
-  watchdog_limit = 1_500_000;
+  planned_cycles = 1_500_000;
   env.ro_rx.ready_percent = 100;
   env.digitizer.full_scale_percent = 10;
   env.quiet = 1'b1;

@@ -72,7 +72,7 @@ task automatic test_hist_update_upset();
   int slot;
   bit missing;
   rng = new(seed + 4700);
-  watchdog_limit = 1_000_000;
+  planned_cycles = 1_000_000;
   env.ro_rx.ready_percent = 100;
   env.digitizer.full_scale_percent = 10;
   env.quiet = 1'b1;

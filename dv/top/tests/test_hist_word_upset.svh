@@ -57,7 +57,7 @@ task automatic test_hist_word_upset();
   int slot;
   longint cycle;
   rng = new(seed + 4600);
-  watchdog_limit = 1_500_000;
+  planned_cycles = 1_500_000;
   env.ro_rx.ready_percent = 100;
   env.digitizer.full_scale_percent = 10;
   env.quiet = 1'b1;

@@ -9,7 +9,7 @@ task automatic test_i2c();
   int skews[6] = '{0, 16, -16, 0, 100, 300};
   int glitches[6] = '{0, 0, 0, 20, 20, 0};
   rng = new(seed + 500);
-  watchdog_limit = 1_500_000;
+  planned_cycles = 1_500_000;
   vif.i2c_addr = 3'b011;
   env.i2c.target = {I2cAddrBase, 3'b011};
   prepare();

@@ -3,7 +3,7 @@ task automatic test_latency();
   int accepts;
   int indices[$];
   logic [7:0] data[$];
-  watchdog_limit = 80_000;
+  planned_cycles = 80_000;
   env.ro_rx.ready_percent = 80;
   bring_up(250);
 

@@ -16,7 +16,7 @@ task automatic test_link_change();
   int undecoded;
   int missing;
   int half_runs;
-  watchdog_limit = 600_000;
+  planned_cycles = 600_000;
   env.ro_rx.ready_percent = 80;
 
   // full link, then half and full in turn, each change with a new latent width

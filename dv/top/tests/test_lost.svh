@@ -2,7 +2,7 @@ task automatic test_lost();
   int first_slot;
   int accepts;
   int indices[$];
-  watchdog_limit = 900_000;
+  planned_cycles = 900_000;
   env.ro_rx.ready_percent = 100;
   bring_up(64);
   first_slot = env.slot_number + 70;

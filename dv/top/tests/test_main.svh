@@ -6,7 +6,7 @@ task automatic test_main();
   int extra[NumCounters];
   int indices[$];
   rng = new(seed + 100);
-  watchdog_limit = 200_000;
+  planned_cycles = 200_000;
   env.ro_rx.ready_percent = 70;
   bring_up(64, 1'b0, 100);
 

@@ -32,7 +32,7 @@ task automatic test_mask_copy_upset();
   bit missing;
   rng = new(seed + 4300);
   mc_accept_rng = new(seed + 4310);
-  watchdog_limit = 300_000;
+  planned_cycles = 300_000;
   env.ro_rx.ready_percent = 100;
   mask = mask_corners_edges() | mask_clusters();
   for (int c = 0; c < NumChannels; c++) begin

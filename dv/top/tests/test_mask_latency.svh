@@ -234,7 +234,7 @@ task automatic test_mask_latency();
   logic [GridSize-1:0] columns_seen;
   bit next_word_seen;
   rng = new(seed + 4100);
-  watchdog_limit = 600_000;
+  planned_cycles = 600_000;
   env.ro_rx.ready_percent = 100;
   stride1 = shape_value(1, 2, 16, 8);
 

@@ -132,7 +132,7 @@ task automatic test_mask_parity_upset();
   logic [NumSticky-1:0] sticky;
   int indices[$];
   rng = new(seed + 4400);
-  watchdog_limit = 300_000;
+  planned_cycles = 300_000;
   env.ro_rx.ready_percent = 100;
   mask = mask_corners_edges() | mask_clusters();
   mask_bring_up(16'(ShapeReset), {2'(ModeEither), 2'(ModeDistance)}, mask);

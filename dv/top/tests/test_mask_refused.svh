@@ -113,7 +113,7 @@ task automatic test_mask_refused();
   int in_flight;
   int clean_after;
   rng = new(seed + 4200);
-  watchdog_limit = 1_500_000;
+  planned_cycles = 1_500_000;
   env.ro_rx.ready_percent = 100;
   env.quiet = 1'b1;
   mr_refused = 0;
@@ -122,7 +122,7 @@ task automatic test_mask_refused();
 
   // configuration state under traffic, every frame suspect
   bring_up(64, 1'b0, 100);
-  data = {8'h07};
+  data = {8'h08};
   mr_expect(RegVersion, data, "VERSION");
   mr_expect_mask("after reset", 1'b1);
   mr_expect_refused_count("after reset");

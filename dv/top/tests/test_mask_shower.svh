@@ -26,7 +26,7 @@ task automatic test_mask_shower();
   int extra[NumCounters];
   int indices[$];
 
-  watchdog_limit = 400_000;
+  planned_cycles = 400_000;
   rng = new(seed * 7 + 9);
   env.ro_rx.ready_percent = 80;
 

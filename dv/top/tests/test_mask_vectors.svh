@@ -188,7 +188,7 @@ task automatic test_mask_vectors();
   int extra[NumCounters];
   int frame_total;
   int suspect_base;
-  watchdog_limit = 3_000_000;
+  planned_cycles = 3_000_000;
   env.ro_rx.ready_percent = 100;
   dir = cases_dir();
   masks = {"corners", "edges", "odd_rows", "even_rows", "adjacent", "isolated", "row", "random"};

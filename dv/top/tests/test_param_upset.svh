@@ -228,7 +228,7 @@ task automatic test_param_upset();
   bz_param_wr_t write;
   int indices[$];
   rng = new(seed + 1100);
-  watchdog_limit = 400_000;
+  planned_cycles = 400_000;
   env.ro_rx.ready_percent = 100;
   bring_up(64);
   up_start();

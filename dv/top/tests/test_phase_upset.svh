@@ -15,7 +15,7 @@ task automatic test_phase_upset();
   logic [7:0] sticky;
   int indices[$];
   rng = new(seed + 2100);
-  watchdog_limit = 300_000;
+  planned_cycles = 300_000;
   env.ro_rx.ready_percent = 100;
   width = $bits(`PU_PHASE.g_copy[0].value_q);
 

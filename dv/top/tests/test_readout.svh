@@ -4,7 +4,7 @@ task automatic test_readout();
   int accepts;
   int indices[$];
   rng = new(seed + 200);
-  watchdog_limit = 150_000;
+  planned_cycles = 150_000;
   env.ro_rx.ready_percent = 45;
   env.digitizer.fault_percent = 2;
   bring_up(40);

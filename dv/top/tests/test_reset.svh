@@ -7,7 +7,7 @@ task automatic test_reset();
   bit i2c_done;
   int indices[$];
   rng = new(seed + 300);
-  watchdog_limit = 60_000;
+  planned_cycles = 60_000;
   env.ro_rx.ready_percent = 60;
   bring_up(40);
   first_slot = env.slot_number + 2;

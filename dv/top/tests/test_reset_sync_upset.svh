@@ -33,7 +33,7 @@ task automatic test_reset_sync_upset();
   logic [7:0] sticky;
   int indices[$];
   rng = new(seed + 1400);
-  watchdog_limit = 200_000;
+  planned_cycles = 200_000;
   env.ro_rx.ready_percent = 60;
   bring_up(48);
 

@@ -140,7 +140,7 @@ task automatic test_run_pending();
   logic [7:0] status;
   logic [7:0] data[$];
   int indices[$];
-  watchdog_limit = 400_000;
+  planned_cycles = 400_000;
   env.ro_rx.ready_percent = 100;
   bring_up(64);
   up_start();

@@ -52,7 +52,7 @@ task automatic test_scrub_same_cycle();
   logic [15:0] value;
   int indices[$];
   rng = new(seed + 1200);
-  watchdog_limit = 600_000;
+  planned_cycles = 600_000;
   env.ro_rx.ready_percent = 100;
   bring_up(64);
   up_start();

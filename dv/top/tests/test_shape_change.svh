@@ -65,7 +65,7 @@ task automatic test_shape_change();
   int clean;
   int wrong;
   logic [15:0] shapes[3];
-  watchdog_limit = 400_000;
+  planned_cycles = 400_000;
   env.ro_rx.ready_percent = 100;
   shapes = '{16'(ShapeReset), shape_value(1, 2, 13, 3), shape_value(2, 5, 14, 7)};
 

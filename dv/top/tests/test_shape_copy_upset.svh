@@ -74,7 +74,7 @@ task automatic test_shape_copy_upset();
   int indices[$];
   bz_cfg_t copy_value;
   rng = new(seed + 3500);
-  watchdog_limit = 300_000;
+  planned_cycles = 300_000;
   env.ro_rx.ready_percent = 100;
   bring_up_shape(64, shape_value(1, 2, 8, 4), {ModeBoth, ModeEither});
   up_start();

@@ -52,7 +52,7 @@ task automatic test_shape_latency();
   int long_runs;
   logic [15:0] long_shapes[6];
   logic [15:0] short_shapes[11];
-  watchdog_limit = 600_000;
+  planned_cycles = 600_000;
   env.ro_rx.ready_percent = 100;
 
   // Six shapes of at least 2,000 slots each, the decoder enabled throughout, and short

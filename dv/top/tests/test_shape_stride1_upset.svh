@@ -192,7 +192,7 @@ task automatic test_shape_stride1_upset();
   logic [NumSticky-1:0] sticky;
   int indices[$];
   rng = new(seed + 3400);
-  watchdog_limit = 600_000;
+  planned_cycles = 600_000;
   env.ro_rx.ready_percent = 100;
   bring_up_shape(64, shape_value(1, 2, 16, 8));
   du_start();

@@ -201,7 +201,7 @@ task automatic test_shape_unread_upset();
   int suspect_before;
   logic [NumSticky-1:0] sticky;
   rng = new(seed + 3300);
-  watchdog_limit = 400_000;
+  planned_cycles = 400_000;
   env.ro_rx.ready_percent = 100;
   bring_up_shape(64, shape_value(1, 2, 8, 4), {ModeEither, ModeBoth});
   up_start();

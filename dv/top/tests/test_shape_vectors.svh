@@ -94,7 +94,7 @@ task automatic test_shape_vectors();
   string names[4] = '{"s1f2k16", "s1f1", "s2f4k8", "k1"};
   string dir;
   int indices[$];
-  watchdog_limit = 400_000;
+  planned_cycles = 400_000;
   env.ro_rx.ready_percent = 100;
   dir = cases_dir();
   indices = {CntFramingErrors, CntSuspectFrames, CntParityHits, CntDecParityHits,

@@ -129,7 +129,7 @@ task automatic test_shape_zero_load();
   int enc_double = ParamConvBiasBase + 1;
   int dec_single = DecWeightBase + NumLatents * 35 + 6;
   int dec_double = DecBiasBase + 50;
-  watchdog_limit = 200_000;
+  planned_cycles = 200_000;
   env.ro_rx.ready_percent = 100;
   shape = bz_shape_t'(shape_value(1, 2, 8, 4));
 

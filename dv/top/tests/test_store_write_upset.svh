@@ -334,7 +334,7 @@ task automatic test_store_write_upset();
   int uncertain;
   int indices[$];
   rng = new(seed + 1900);
-  watchdog_limit = 600_000;
+  planned_cycles = 600_000;
   env.ro_rx.ready_percent = 100;
 
   // refresh of the working copy after a hard reset, before lock

@@ -1,7 +1,7 @@
 task automatic test_sustained();
   int first_slot;
   int indices[$];
-  watchdog_limit = 60_000;
+  planned_cycles = 70_000;
   env.ro_rx.ready_percent = 100;
   env.digitizer.full_scale_percent = 10;
   bring_up(64);

@@ -45,7 +45,7 @@ task automatic test_tmr_transition();
   int snap_crossing;
   int snap_period;
   rng = new(seed + 1500);
-  watchdog_limit = 600_000;
+  planned_cycles = 600_000;
   env.ro_rx.ready_percent = 100;
   bring_up(64);
   fork

@@ -8,7 +8,7 @@ task automatic test_upset();
   int flips;
   bit storm;
   rng = new(seed + 600);
-  watchdog_limit = 200_000;
+  planned_cycles = 200_000;
   env.ro_rx.ready_percent = 100;
   bring_up(64);
   single_address = ParamDenseWeightBase + 517;

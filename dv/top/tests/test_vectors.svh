@@ -23,7 +23,7 @@ task automatic test_vectors();
   int data_records;
   longint last_cycle;
 
-  watchdog_limit = 400_000;
+  planned_cycles = 400_000;
   dir = cases_dir();
   if (!env.params.load_hex({dir, "/params.hex"})) $fatal(1, "vectors: params.hex incomplete");
   frame_count = load_frames({dir, "/frames.hex"}, frames);

@@ -276,7 +276,7 @@ task automatic test_wd_disabled();
   int accepts;
   int left_out[$];
   rng = new(seed + 7300);
-  watchdog_limit = 800_000;
+  planned_cycles = 800_000;
   env.ro_rx.ready_percent = 100;
   prepare();
   env.quiet = 1'b1;
@@ -333,7 +333,7 @@ endtask
 
 // I2C held past its bound with its bit clear, with the block idle
 task automatic test_wd_i2c_disabled();
-  watchdog_limit = 3_000_000;
+  planned_cycles = 3_000_000;
   prepare();
   env.quiet = 1'b1;
   wdd_i2c();

@@ -116,7 +116,7 @@ task automatic test_wd_frame();
   longint first;
   longint fault_cycle;
   int fault_slot;
-  watchdog_limit = 400_000;
+  planned_cycles = 400_000;
   env.ro_rx.ready_percent = 50;
   bring_up(WdfLatency);
   wd_find_phase();

@@ -92,7 +92,7 @@ task automatic test_wd_grid_inflight();
   int accepts;
   int left_out[$];
   // a read of the whole bank takes about 87,500 cycles, and each part makes at least three
-  watchdog_limit = 1_200_000;
+  planned_cycles = 1_200_000;
   env.quiet = 1'b1;
   bring_up(WdfLatency);
   wd_find_present();

@@ -95,7 +95,7 @@ endtask
 // staged before the first hold must survive it.
 task automatic test_wd_i2c();
   logic [7:0] data[$];
-  watchdog_limit = 6_000_000;
+  planned_cycles = 6_000_000;
   prepare();
   env.quiet = 1'b1;
   data = {8'd77};

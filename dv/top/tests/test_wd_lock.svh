@@ -29,7 +29,7 @@ task automatic test_wd_lock();
   longint first;
   longint word0;
   logic [23:0] first_event;
-  watchdog_limit = 300_000;
+  planned_cycles = 300_000;
   env.ro_rx.ready_percent = 60;
   env.grid_monitor = MonLock;
   bring_up(WdfLatency);

@@ -84,7 +84,7 @@ task automatic test_wd_readout();
   int accepts;
   int left_out[$];
   int extra[NumCounters];
-  watchdog_limit = 200_000;
+  planned_cycles = 200_000;
   bring_up(WdfLatency);
   accepts = 0;
   for (int slot = env.slot_number + 2; slot < env.slot_number + 100; slot += 5) begin

@@ -90,7 +90,7 @@ task automatic test_wd_readout_full();
   int accepts;
   int left_out[$];
   int extra[NumCounters];
-  watchdog_limit = 200_000;
+  planned_cycles = 200_000;
   env.ro_rx.ready_percent = 100;
   bring_up(WdfLatency);
   accepts = 0;

@@ -489,7 +489,7 @@ task automatic test_wd_scrub();
   bit shown;
   longint offset;
   rng = new(seed + 7100);
-  watchdog_limit = 400_000;
+  planned_cycles = 400_000;
   env.ro_rx.ready_percent = 100;
   bring_up_decoder(64, WtDecoderMode);
   up_start();

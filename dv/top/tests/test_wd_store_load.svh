@@ -109,7 +109,7 @@ task automatic test_wd_store_load();
   int indices[$];
   int sefi;
   rng = new(seed + 7400);
-  watchdog_limit = 300_000;
+  planned_cycles = 300_000;
   env.ro_rx.ready_percent = 100;
   wl_address = ParamScaleAddr;
   bring_up(64, 1'b0);

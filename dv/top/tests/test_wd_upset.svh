@@ -43,7 +43,7 @@ task automatic test_wd_upset();
   int indices[$];
   logic [7:0] data[$];
   rng = new(seed + 7500);
-  watchdog_limit = 300_000;
+  planned_cycles = 300_000;
   env.ro_rx.ready_percent = 70;
   wu_find(copies, lines);
   $display("upset: %0d watchdog copies besides the recovery lines", copies.size());
