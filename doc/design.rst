@@ -17,11 +17,14 @@ Module                 Contents
                        fields
 ``bz_timing``          phase counter and lock, fast-command decode and actions, crossing
                        and period counters, slot index and count, snapshot
-``bz_encoder``         ``bz_capture``, ``bz_conv``, ``bz_dense``, ``bz_scorer``, the
-                       triplicated side-band, the alignment delay and the anomaly-bit
-                       registers
+``bz_encoder``         ``bz_capture``, ``bz_conv``, ``bz_dense``, ``bz_scorer``,
+                       ``bz_best_choice``, the triplicated side-band, the alignment delay,
+                       the payload select and the anomaly-bit registers
 ``bz_decoder``         ``bz_dec_dense``, ``bz_dec_tconv``, ``bz_dec_act_delay`` and
                        ``bz_dec_error``, see `Decoder`_
+``bz_best_choice``     best-choice list: energy codes, ``bz_best_select`` (word order and
+                       merge into the slot's list) and the hold chain, see
+                       `Best-choice unit`_
 ``bz_param_bank``      working parameter words with parity, placed inside each consumer
 ``bz_weight_store``    golden SRAM, sweep, priority queue, marks, load and readback, in
                        two instances: ``u_store`` for the encoder's words and
@@ -145,7 +148,9 @@ Interface                                  Cycle
 activations of word q, capture to conv     c_q + 5
 convolution outputs of row q, to dense     c_q + 8
 latents, dense to scorer                   13
+energies of word q, capture to ``u_best``  c_q + 2
 score, distance bits and energy sum        18
+``u_best`` list into the alignment entry   18
 ``bz_dec_latents_t`` to the decoder        13
 ``bz_dec_act_t`` of word q to the decoder  c_q + 5
 ``bz_dec_rsp_t`` from the decoder, err     28
@@ -178,6 +183,26 @@ cycle 29, one in ``u_anomaly`` marks it at the request, and both count in
 PARITY_HITS. While the decoder is enabled, a decoder response with suspect set, or
 no response in cycle 28, marks the slot suspect. While it is disabled, the recon bits
 are taken as zero and the decoder's suspect is ignored.
+
+The alignment entry written in cycle 18 holds the slot's latent field, distance bits
+and energy sum. The latent field is either the scorer's latents or the list of the
+best-choice unit ``u_encoder.u_best``, which hands over the slot's list while
+``take_i`` is high in cycle 18. The select is the encoder's own ``bz_tmr_reg`` copy
+of TRIG_PAYLOAD, ``u_encoder.u_payload``, loaded from ``cfg_i.trig_payload`` in every
+cycle. The list has the width of the latents, entry k in bits 16k+15:16k, so the
+alignment entries, the request and their parity are the same in both payloads. The
+decoder, the scorer and the histogram take the latents in both payloads.
+
+The unit reads capture's energy registers through the ports ``energy_o``,
+``energy_dead_o``, ``energy_quarter_o`` and ``energy_valid_o`` of ``bz_capture``,
+which carry word q in c_q + 2 with the word's lanes masked by capture's copy of
+DEAD_MASK. It runs in both payloads, but its reports count only while ``u_payload``
+selects the list. Then a parity hit on any of its registers (``parity_hit_o``) counts
+in PARITY_HITS, and a hit on a register while it held the slot's data
+(``list_error_o`` with ``take_i``) marks side-band entry 5, which holds the slot in
+cycle 18, like a suspect score. With the latents selected nothing from the unit is
+flagged or counted. A mismatch between the copies of ``u_payload`` or of a
+triplicated register of the unit counts in TMR_CORRECTED in both payloads.
 
 Capture and dead-channel mask
 -----------------------------
@@ -473,6 +498,109 @@ sum whatever its MEAN and IV words hold, and the parity errors of those words ar
 masked before the suspect bit, the report and the event. The thresholds are checked
 in every shape. The stages and their cycles are the same in every shape.
 
+Best-choice unit
+----------------
+
+``bz_best_choice`` (``u_encoder.u_best``) forms the best-choice list of every slot in
+both payloads. It turns the 16 energies of each word into codes with ``best_code``,
+orders the word in ``bz_best_select`` (``u_best.u_select``), merges it into the slot's
+running list and holds the final list until the encoder takes it in cycle 18. The key
+of channel c is {code, 63 - c}, so two channels never tie.
+
+================  =====  =================================================================
+Port              Dir    Meaning
+================  =====  =================================================================
+``energy_i``      in     capture's 16 energy registers, word q in c_q + 2
+``dead_i``        in     lanes of the word masked by capture's copy of DEAD_MASK
+``quarter_i``     in     word index q of ``energy_i``
+``valid_i``       in     ``energy_i`` holds a word after lock
+``take_i``        in     cycle 18 of a slot, the encoder takes the slot's list
+``list_o``        out    the list of the slot in its cycle 18, ``bz_best_list_t``, an
+                         entry of code 0 as 16 zero bits
+``list_error_o``  out    with ``take_i``, a register of the unit failed parity while it
+                         held the slot's codes or list
+``parity_hit_o``  out    a parity hit on a register of the unit in this cycle
+``mismatch_o``    out    a triplicated register of the unit has a mismatch
+================  =====  =================================================================
+
+``bz_best_select`` takes a parameter ``CodeWidth`` (``BestCodeWidth``) so that its
+proof can run at a smaller code. Its list is the running list, in which an entry of
+code 0 can carry any channel. ``bz_best_choice`` clears such entries as the list enters
+the hold chain.
+
+================  =====  =================================================================
+Port              Dir    Meaning
+================  =====  =================================================================
+``valid_i``       in     ``codes_i`` holds a word
+``quarter_i``     in     word index q
+``codes_i``       in     16 codes of the word, lane j is channel 16q + j, masked lanes 0
+``error_i``       in     parity error of the register that drives ``codes_i``
+``valid_o``       out    ``list_o`` holds the running list with the word of ``quarter_o``
+``quarter_o``     out    last word merged, the list is final at 3
+``list_o``        out    six entries of {channel, code}, entry 0 the highest key
+``error_o``       out    a register failed parity while it held the slot's words or list
+``parity_hit_o``  out    a parity hit on a register of the select in this cycle
+``mismatch_o``    out    a triplicated register of the select has a mismatch
+================  =====  =================================================================
+
+A word reaches ``list_o`` ``BestSelectLatency`` (3) cycles after it is on ``codes_i``.
+The word is ordered by a tree of merges, first the eight pairs of lanes and then the
+four quads in one stage, then the two halves and the word's six highest in the next.
+The merge with the running list follows in the third stage. Every merge takes two
+ordered lists in which all channels of the second lie above all channels of the first,
+so an entry of the second passes an entry of the first only with a higher code. The
+rank of each entry is found with code compares alone, and a merge takes one compare
+level and one select. Word 0 restarts the running list, and so does a word that follows
+a cycle without one.
+
+=========  ====================================  ===========================================
+Cycle      Register                              Contents
+=========  ====================================  ===========================================
+c_q + 3    ``u_code_reg``, ``u_code_ctl``        codes of word q
+c_q + 4    ``u_select.u_quad_reg``,              word q as four ordered quads
+           ``u_select.u_quad_ctl``
+c_q + 5    ``u_select.u_word_reg``,              the six highest entries of word q, ordered
+           ``u_select.u_word_ctl``
+c_q + 6    ``u_select.u_list_reg``,              the running list after word q, final in
+           ``u_select.u_list_ctl``               cycle 6
+7 to 10    ``g_hold[0].u_hold_reg``              the slot's final list
+11 to 14   ``g_hold[1].u_hold_reg``              the slot's final list
+15 to 18   ``g_hold[2].u_hold_reg``              the slot's final list, on ``list_o``
+=========  ====================================  ===========================================
+
+The table gives the cycles in which each register holds the data. The three hold
+entries form a chain that moves with every final list. The list of slot s enters
+``g_hold[0]`` at the end of cycle 6 and moves on at the end of cycles 10 and 14, when slots
+s+1 and s+2 have their lists, so it is in ``g_hold[2]`` at its take. The chain relies
+on capture's word in every cycle after lock. A take for a slot whose words came before
+lock, or were cut off by a loss of lock, reads an older slot's list.
+
+Every datapath register is a ``bz_par_reg`` with one parity bit per 32 bits. The valid
+bit and word index of each stage are a ``bz_tmr_reg`` (``u_code_ctl``, ``u_quad_ctl``,
+``u_word_ctl``, ``u_list_ctl``), which from the second stage on also holds the error
+flag of the word, as are the three hold-entry valid bits ``u_hold_ctl``, bit i for
+``g_hold[i]``. A parity error travels with the word or list
+that the register held, so exactly the slot whose data failed is flagged.
+
+==========================  ==============================================================
+Register                    Checked
+==========================  ==============================================================
+``u_code_reg``              with a word in it, the hit flags the word's slot
+``u_quad_reg``              with a word in it, the hit flags the word's slot
+``u_word_reg``              with a word in it, the hit flags the word's slot
+``u_list_reg``              with a list in it, the hit flags the list's slot
+``g_hold[i].u_hold_reg``    as the chain moves, in cycle 10 + 4i of the held slot, the hit
+                            sets the error flag of the next entry, or of ``list_o`` for
+                            ``g_hold[2]``
+==========================  ==============================================================
+
+The error flag of a hold entry lies inside the entry's parity, so a flip of the flag
+is seen as well. ``list_error_o`` is the flag of ``g_hold[2]`` or its parity check in
+the cycle of the take. Checking the hold entries as the chain moves, not in every cycle
+they hold a list, counts an upset once and keeps ``take_i`` off ``parity_hit_o``.
+``u_hold_ctl`` keeps entries that never held a list, as after reset, from reporting.
+The taken entry's valid bit falls at a take without a move.
+
 Decoder dense layer
 -------------------
 
@@ -750,7 +878,8 @@ Register                Contents
 ``u_pending``           link resets in flight, one tap per cycle
 ``u_upcoming``          training step of the next request: mode, frames left,
                         PRBS state
-``u_format``            LATENT_BITS and LINK_HALF, loaded in every cycle
+``u_format``            TRIG_PAYLOAD, LINK_HALF and LATENT_BITS, loaded in every
+                        cycle
 ``u_train``             training state after the last request, training flag
 ``g_frame[w].u_word``   frame word w, loaded with each request
 ``u_link``              word sequencer: loaded, word index, valid and first
@@ -758,9 +887,12 @@ Register                Contents
 ``u_events``            training-frame and suspect-frame events
 ======================  ========================================================
 
-The framer keeps its own ``bz_tmr_reg`` ``u_format`` of LATENT_BITS and LINK_HALF,
-loaded from ``cfg_i.shape`` in every cycle. In cycle 30 the copy selects the packing
-of the latent field and the frame width, and both formats go through one CRC-8 tree.
+The framer keeps its own ``bz_tmr_reg`` ``u_format`` of TRIG_PAYLOAD, LINK_HALF and
+LATENT_BITS, loaded from ``cfg_i.trig_payload`` and ``cfg_i.shape`` in every cycle. In
+cycle 30 the copy selects the latent field and the frame width, and every format goes
+through one CRC-8 tree. The LATENT_BITS packing applies to the latents only. With
+TRIG_PAYLOAD 1 the request's 96 bits form the latent field unchanged on the full link,
+and on the half link its low 32 bits (list entries 0 and 1) form it alone.
 A half frame's 56 body bits enter it with 64 zero bits in front, which leave the CRC
 at its initial value 0. The word registers are loaded once per slot, with the
 request, so the format of a frame cannot change between its words. The framer holds
@@ -1203,6 +1335,9 @@ holds flags 23:16 and STICKY3 flags 25:24, and counters 25 and 26 are read from
 sets WD_I2C from ``i2c_timeout``, in the first reset cycle of the I2C recovery, and the
 four other watchdog flags from the trip events.
 
+TRIG_PAYLOAD is the one-bit field ``trig_payload`` of ``u_cfg``, written and refused
+like the other one-byte settings. Bits 7:1 of a write are dropped and read back as 0.
+
 The I2C target is reset by ``i2c_rst_n`` alone, which the I2C recovery lowers for four
 cycles. The reset clears its state machine, synchronizers and filters, so SDA is
 released and the transfer in progress ends. The target passes a written byte to the
@@ -1244,6 +1379,11 @@ Name                                                Contents
 ``<bank>.g_word[i].word_q`` and ``parity_q``        working parameter words in each
                                                     ``bz_param_bank``
 ``<register>.data_q``, ``<register>.parity_q``      a ``bz_par_reg`` pipeline register
+``u_regfile.u_cfg.g_copy[k].value_q``               copy k of the settings (``bz_cfg_t``),
+                                                    TRIG_PAYLOAD in bit 0 (field
+                                                    ``trig_payload``)
+``u_encoder.u_payload.g_copy[k].value_q``           copy k of the encoder's TRIG_PAYLOAD, 1
+                                                    selects the best-choice list
 ``u_framer.g_frame[w].u_word.g_copy[k].value_q``    copy k of trigger frame word w, frame
                                                     bits 127-32w down to 96-32w, or on the
                                                     half link bits 63-16w down to 48-16w
@@ -1271,10 +1411,11 @@ one-hot row select of filter group f in latent k is
 
 The copies of the trigger format are ``u_encoder.u_dense.g_latent[k].u_latent.u_shape``
 (a ``shape_copy_t`` of {CONV_STRIDE, CONV_FILTERS, LATENTS, LATENT_BITS}, LATENT_BITS in
-bits 2:0) and ``u_framer.u_format`` (a ``bz_trig_format_t``, LINK_HALF in bit 3 and
-LATENT_BITS in bits 2:0), each with its copies at ``g_copy[k].value_q``. The register
-file holds both fields in ``u_regfile.u_cfg`` with the rest of SHAPE. The latent
-register of latent k is the ``bz_par_reg``
+bits 2:0) and ``u_framer.u_format`` (a ``bz_trig_format_t``, TRIG_PAYLOAD in bit 4,
+LINK_HALF in bit 3 and LATENT_BITS in bits 2:0), each with its copies at
+``g_copy[k].value_q``. The register file holds LINK_HALF and LATENT_BITS in
+``u_regfile.u_cfg`` with the rest of SHAPE, and TRIG_PAYLOAD in its field
+``trig_payload``. The latent register of latent k is the ``bz_par_reg``
 ``u_encoder.u_dense.g_latent[k].u_latent.u_latent_reg``, six bits with the latent
 sign-extended.
 
@@ -1325,6 +1466,34 @@ Name                                                Contents
 ``u_hist.u_update``                                 update control of cycles 31 and 32
 ``u_hist.update_code_q``                            codeword read, loaded at the end of cycle
                                                     31 and held in cycle 32
+==================================================  ==========================================
+
+The best-choice unit ``u_encoder.u_best`` has these access points. Its ``bz_par_reg``
+registers have ``data_q`` and ``parity_q``, and its ``bz_tmr_reg`` registers their
+copies at ``g_copy[k].value_q``. Cycles are those of the slot whose data the register
+holds, with c_q = q - 3.
+
+==================================================  ==========================================
+Name                                                Contents
+==================================================  ==========================================
+``u_best.u_code_reg``                               codes of word q, lane j in bits 10j+9:10j,
+                                                    in cycle c_q + 3
+``u_best.u_code_ctl``                               {valid, quarter} of ``u_code_reg``
+``u_best.u_select.u_quad_reg``                      word q in cycle c_q + 4, quad g entry k in
+                                                    bits 48g+12k+11:48g+12k as {lane in the
+                                                    quad, code}
+``u_best.u_select.u_word_reg``                      word q in cycle c_q + 5, entry k in bits
+                                                    14k+13:14k as {lane, code}
+``u_best.u_select.u_list_reg``                      running list after word q in cycle c_q +
+                                                    6, entry k in bits 16k+15:16k as
+                                                    {channel, code}
+``u_best.u_select.u_quad_ctl``, ``u_word_ctl``,     {valid, quarter, error} of the stage
+``u_list_ctl``
+``u_best.g_hold[i].u_hold_reg``                     the slot's final list in cycles 7+4i to
+                                                    10+4i, entries in bits 95:0 as in
+                                                    ``list_o`` and the error flag in bit 96
+``u_best.u_hold_ctl``                               hold-entry valid bits, bit i for
+                                                    ``g_hold[i]``
 ==================================================  ==========================================
 
 The watchdog's tests deposit faults that single upsets cannot cause, two copies at a

@@ -471,3 +471,59 @@ were found in what a SEFI or a recovery does.
        recovery leaves the readout running.
      - ``top-wd_readout_full`` (all entries held with drops counted, LOST_RECORDS and
        the event-number gap), ``unit-readout``
+
+Findings of the watchdog revision review
+----------------------------------------
+
+The watchdog revision was reviewed against its tests, its mutant waivers and the
+cycle limits of the testbench. The readback path across recoveries behaved as
+specified once a test reached it, and the other findings changed a test, the limits or
+one line of the watchdog.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WR1
+     - A readback is taken two cycles before a recovery, or made while the encoder's
+       store restores after a grid recovery, which does not reset the stores. The
+       register file clears the store's count of answers owed whenever a restoring
+       store is idle, and no test took a readback across a recovery, so a count
+       cleared with an answer still due would lose the readback unseen.
+     - medium
+     - No design change. A test takes a readback two cycles before the first reset
+       cycle of each recovery in both states. Across a grid recovery it completes and
+       the next readback, made while the store restores, returns its word. Across a
+       store recovery it is lost, PARAM_STATUS bit 1 stays clear and PARAM_DATA returns
+       the word before it, all as the specification states.
+     - ``top-wd_readback``
+   * - WR2
+     - A readout recovery owes 48 records while LOST_RECORDS stands at 65,515. No test
+       brought the counter to its limit by a recovery, so a count that wrapped to 28
+       would have passed.
+     - low
+     - No design change. A test sets all three copies of the counter near the limit
+       and checks the count in every cycle of the recovery, the value 65,535 and the
+       LOST flag against the model.
+     - ``top-wd_lost_saturation``
+   * - WR3
+     - Mutant M86 sets the slot flag to 0 in the grid-hold branch of the watchdog's
+       record and survives every test. The flag reaches ``tag_unsync`` only while the
+       record is unlocked, where neither the encoder nor the capture reads it, and the
+       first locked cycle is a slot step that forms the flag again.
+     - low
+     - The assignment was removed, so the flag keeps its value through the grid hold.
+       M86 left the table with its line, and its waiver was withdrawn.
+     - ``unit-watchdog``, ``formal-watchdog``, the ``top-wd_*`` tests
+   * - WR4
+     - ``top-sustained`` ends at cycle 63,136 against its 60,000-cycle limit, so the
+       testbench reports a hang where the test only ran long.
+     - low
+     - Each test sets its planned length, no shorter than its run on seed 1, and the
+       testbench fails a test at 1.5 times that length.
+     - every top-level test, ``top-sustained``

@@ -264,10 +264,6 @@ Design weaknesses
        or a HIST_SETUP change and resolves it from the next read of HIST_SEQ and the
        latched values. Only one such command may be unresolved at a time, and the
        crossing numbers must differ across the window.
-   * - Little watchdog margin in ``top-sustained``
-     - With the counters 22 to 24 read only on request, ``top-sustained`` ends at cycle
-       58,835 against its own 60,000-cycle watchdog.
-
    * - Watchdog assertions in simulation only
      - The assertions at the end of ``bz_watchdog``, ``bz_accept_ctrl`` and ``bz_top``
        run in simulation only. ``make formal-watchdog`` proves its own properties of
@@ -275,17 +271,13 @@ Design weaknesses
        ``make formal-accept`` the accept path with its checker. That the records owed
        equal what the entries and the serializer still hold, and that the 20-bit lost
        queue never wraps, are simulation assertions. No test loses more than 65,535
-       records, so the saturation of LOST_RECORDS by one recovery is not exercised.
+       records in one recovery. ``top-wd_lost_saturation`` reaches the saturation of
+       LOST_RECORDS from a count set near the limit, not from that many lost records.
    * - Recovery line released on an edge, checked by the clock level
      - ``a_line_on_edge`` requires a voted recovery line to change only while the clock
        is high. It does not compare the time of the change with the time of the edge,
        because the upset target list is read by yosys-slang, which cannot read a real
        variable.
-   * - Mutant M86 waived by reading
-     - The slot flag that a grid recovery sets in the watchdog's locked record reaches
-       the port only before the record relocks, where ``tag_unsync`` is not defined and
-       no unit reads it, so M86 (that flag set to 0) is judged equivalent. No proof backs
-       this, and it is the second of the two waivers that the mutant table allows.
    * - Suspect frames across a recovery counted from the ports
      - The testbench knows the cycle of a state change only within its I2C transfer, so
        the watchdog tests compare SUSPECT_FRAMES with the suspect frames seen at the

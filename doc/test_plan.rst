@@ -15,7 +15,9 @@ is compared with the model. Its readout receiver checks the handshake, the frami
 the CRC-16 of every record on its own, and every word is compared with the model.
 Counters, flags and registers are read over I2C and compared with the register model.
 The concurrent assertions at the end of ``bz_top`` (listed below) run in every
-top-level test.
+top-level test. Each top-level test sets its planned length in cycles
+(``planned_cycles``), no shorter than its run on seed 1, and the testbench fails a test
+that is still running at 1.5 times that length as hung.
 
 Cover points
 ------------
@@ -720,6 +722,199 @@ only the half link's field can be exceeded and the full link has no such point.
      - ``top-half_parity_upset``
      - none
 
+Best-choice payload
+-------------------
+
+The best-choice tests write TRIG_PAYLOAD in the configuration state with the other
+settings, and the models take it from the register model. The trigger receiver decodes
+the list of every data frame sent while TRIG_PAYLOAD is 1 and checks that its entries
+follow the key and that an entry of code 0 is 16 zero bits. Crafted frames, with sample 0
+on most channels and chosen energies on a few, are placed on every fourth or fifth slot
+of the latency and change tests. Their lists are also compared with a list computed in
+the test from the capture formula, apart from the chain model. Zero suppression is
+lowered below 8 in these tests, so that an energy below 64 can reach the list.
+
+The list cover points are sampled in ``bz_tb_cover`` from the frames at the port. A frame
+counts when it is a clean data frame and the run state, TRIG_PAYLOAD 1 and LINK_HALF have
+been held for 48 cycles. An entry is filled when its code is not 0 and zero when all its
+16 bits are 0. A tie is two neighbouring entries of one code, with the two channels in
+one front-end word (channels 16q to 16q + 15) or in two. The exponent points take bits
+9:6 of the code of every filled entry.
+
+The chain model computes the code of each channel's energy after zero suppression, with
+0 for a masked channel, and builds the list by taking the best remaining key six times.
+It selects the payload by TRIG_PAYLOAD of cycle 17 of the slot and packs the field by
+that of cycle 29, so that a frame in flight across a change carries the latent vector
+unchanged or the list packed W bits apart. The NumPy sets ``best_full`` and
+``best_half`` of ``scripts/gen_cases.py`` give the list by sorting all 64 keys of each
+frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - The energy code of every 16-bit energy against its definition, the first and last
+       energy of each exponent, and 0, 63, 64, 127, 128 and 65,535 (code 703). The model's
+       list against a reference that sorts all 64 keys, on 500 drawn code sets with many
+       ties, ties within and across front-end words, no energy, every channel at 703, and
+       channels 0 to 5 at 128 with channel 6 at 129 (channels 0 to 5 sent). A capture with
+       zero suppression, a masked channel and a saturated one, both links, and a payload
+       change between cycles 17 and 29 of a slot in each direction
+     - ``unit-model``
+     - none
+   * - The NumPy sets ``best_full`` (full link, six channels masked) and ``best_half``
+       (half link, seven masked), 96 vectors each: frames that zero suppression leaves
+       with no channel or fewer channels than the list holds, channels at 65,535, eight
+       channels in one code bin whose untruncated energies rise with the channel number
+       (the lowest channels sent), and a masked channel above them. Every link word
+       equal to NumPy with the slot's tag and the set's anomaly bits, the model's list
+       and energy sum equal to NumPy, every list decoded by the receiver, and no parity
+       hit, golden error, refused write or suspect frame
+     - ``top-best_vectors``
+     - ``cov_best_full_link``, ``cov_best_half_link``
+   * - Over 2,000 slots in the list on the full link and then on the half link, set up
+       with SHAPE in the configuration state and a link reset: every frame in cycles 32
+       to 35 of its slot, none lost, clean and equal to the model, the training as
+       specified, and every crafted list equal to the list of the specification
+     - ``top-best_latency``
+     - ``cov_best_full_link``, ``cov_best_half_link``,
+       ``cov_best_full_entry0_filled``, ``cov_best_full_entry1_filled``,
+       ``cov_best_full_entry2_filled``, ``cov_best_full_entry3_filled``,
+       ``cov_best_full_entry4_filled``, ``cov_best_full_entry5_filled``,
+       ``cov_best_full_entry0_zero``, ``cov_best_full_entry1_zero``,
+       ``cov_best_full_entry2_zero``, ``cov_best_full_entry3_zero``,
+       ``cov_best_full_entry4_zero``, ``cov_best_full_entry5_zero``,
+       ``cov_best_half_entry0_filled``, ``cov_best_half_entry1_filled``,
+       ``cov_best_half_entry0_zero``, ``cov_best_half_entry1_zero``,
+       ``cov_best_tie_within_word``, ``cov_best_tie_across_words``,
+       ``cov_best_exponent0``, ``cov_best_exponent1``, ``cov_best_exponent2``,
+       ``cov_best_exponent3``, ``cov_best_exponent4``, ``cov_best_exponent5``,
+       ``cov_best_exponent6``, ``cov_best_exponent7``, ``cov_best_exponent8``,
+       ``cov_best_exponent9``, ``cov_best_exponent10``
+   * - Five runs of 300 slots under traffic that change the payload between runs (the
+       latents, the list and the latents on the full link, then the list and the latents
+       on the half link), each change made in the configuration state: every data frame
+       in flight in the configuration state suspect, every other frame clean and equal
+       to the model
+     - ``top-best_change``
+     - ``cov_best_full_link``, ``cov_best_half_link``
+   * - VERSION 0x08 and TRIG_PAYLOAD 0 after reset, 0xFF taken as 1 in the configuration
+       state, and writes of either value refused in the run state in both payloads
+       (value kept, REFUSED_WRITES once, REFUSED until cleared), with no suspect frame and
+       every frame equal to the model across them
+     - ``top-best_refused``
+     - ``cov_best_full_link``
+   * - Upsets of every copy of TRIG_PAYLOAD under traffic in the list on both links: the
+       register file's ``u_cfg`` copies, ``u_encoder.u_payload`` and bit 4 of
+       ``u_framer.u_format``, each copy twice in every phase of the slot. Every frame and
+       record equal to the model, none suspect, TMR_CORRECTED up by one per flip and
+       every other counter as the model, TRIG_PAYLOAD read back as 1
+     - ``top-best_copy_upset``
+     - ``cov_best_full_link``, ``cov_best_half_link``
+   * - Parity upsets of the seven ``bz_par_reg`` registers of ``u_encoder.u_best``, each
+       once on a data bit and once on a parity bit, in a cycle drawn from those in which
+       the design's cycle table has it hold a slot's codes or list: with the list, exactly
+       that slot suspect, PARITY_HITS one per flip and EXCLUDED of the histogram equal to
+       the number of flips; with the latents, no frame suspect, PARITY_HITS and EXCLUDED
+       at 0
+     - ``top-best_parity_upset``
+     - none
+   * - The same seeded frames and commands after a hard reset with the latents and with
+       the list: anomaly bits, energy sums, suspect and throttle bits of every slot, every
+       readout word, and EXCLUDED and each bin that counts with two bins on either side,
+       read over I2C, equal across the two payloads, and each run equal to the model
+     - ``top-best_compare``
+     - ``cov_best_full_link``
+   * - Random upsets in the list with the checks of ``top-campaign``, seeds 102 and 104
+       of ``make campaign-long`` (``CAMPAIGN_BEST_SEEDS``, plusarg ``+CAMPAIGN_BEST``)
+     - ``campaign-long``
+     - none
+
+Best-choice unit
+----------------
+
+``unit-best`` drives ``bz_best_choice`` at full rate, a word in every cycle and
+``take_i`` in every fourth cycle, 16 cycles after the energy cycle of each word 3. Every
+list taken is compared with a reference in the testbench, which codes each energy from
+the definition in the interface specification, takes a masked channel as energy 0 and
+picks the highest remaining key six times. A take is checked when its slot and the two
+slots after it arrived without a gap since the last reset, because the hold chain moves
+only with a final list. In every cycle ``parity_hit_o`` and ``mismatch_o`` must be low
+unless an upset of the testbench is due in that cycle. The run takes about 2,650 slots
+and a few seconds once built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Feature
+     - Test
+   * - The reference code at 0, 63, 64, 127, 128, 129 and 65,535 (703), never decreasing,
+       and each code standing for the lowest energy of its bin, over every 16-bit energy
+     - ``unit-best``
+   * - Lists of frames with uniform energies, energies of every exponent 0 to 10, three
+       code bins, up to eight channels above 0, all channels equal, one channel, energies
+       rising and falling with the channel number, the top code shared by lane 15 of one
+       word and lane 0 of the next (the higher channel with the higher untruncated energy)
+       and by two lanes of one word, seven to twelve channels in one code bin with energies
+       rising with the channel number, every channel at 65,535, and no energy. Each
+       pattern runs without and with masked channels (15% of the channels, and the highest
+       channel in half the frames), and one run masks every channel. Channels 0 to 5 at
+       128 with channel 6 at 129 give channels 0 to 5. At least 2,000 lists are checked,
+       with every exponent in an entry, ties within a word, across words and at a word
+       boundary, and lists empty and full
+     - ``unit-best``
+   * - Parity upsets, six of a data bit and six of the parity bit in each of
+       ``u_code_reg``, ``u_select.u_quad_reg``, ``u_select.u_word_reg``,
+       ``u_select.u_list_reg`` and ``g_hold[i].u_hold_reg`` (half of the hold-entry data
+       upsets on the error flag, bit 96), each at a random cycle in which the register
+       holds a later slot. ``parity_hit_o`` is high in the upset cycle, or in cycle
+       10 + 4i of the held slot for ``g_hold[i]``, and in no other cycle.
+       ``list_error_o`` is set at the take of that slot and clear at every other take,
+       and every other list equals the reference
+     - ``unit-best``
+   * - Upsets of one bit of one copy of ``u_code_ctl``, ``u_select.u_quad_ctl``,
+       ``u_select.u_word_ctl``, ``u_select.u_list_ctl`` and ``u_hold_ctl``, at most one
+       in two cycles: ``mismatch_o`` high in exactly the upset cycle and every list equal
+       to the reference
+     - ``unit-best``
+   * - Gaps of 1 to 9 cycles without a word, so that slots are cut and the next word can
+       be any of the four, and six hard resets of 1 to 4 cycles at random points of the
+       slot, after which the grid restarts at a random offset: every later list checked
+       equals the reference
+     - ``unit-best``
+
+``formal-best`` proves ``bz_best_select`` with SymbiYosys. The harness drives a word in
+every cycle in quarter order from any first quarter, with free codes on all 16 lanes
+and a free ``error_i``, and keeps the codes of the last six cycles. Every register of the
+select starts free. Each running list is checked from the cycle in which its slot's
+word 0 came after power-up. With the slot's later words taken as code 0, entry k of a
+code above 0 must be a key of the slot, and every key of the slot that exceeds it must
+be one of entries 0 to k-1, so exactly k keys exceed it. An entry of code 0 must come
+after every key of a code above 0, and its channel is free. The keys of the entries
+above code 0 must fall strictly from entry 0 on. ``valid_o``, ``quarter_o`` three cycles
+after its word, ``error_o`` as the OR of ``error_i`` over the slot's words so far, and
+``parity_hit_o`` and ``mismatch_o`` low are checked as well.
+
+==========  ==========  =====  ===============  ========
+Proof       Code width  Depth  Engine           Run time
+==========  ==========  =====  ===============  ========
+best        1 bit       5      smtbmc yices,    24 s
+                               k-induction
+==========  ==========  =====  ===============  ========
+
+The code width is 1 bit, so the proof covers the order of channels within one code and
+the restart of the list, but not the compare of two codes. At 2 bits the bounded proof
+with ``abc bmc3`` to depth 7 passes in 129 s, which is too long for CI. That depth would
+be complete, because every register but the harness's cycle count starts free, so the
+states reachable at any cycle from 6 on are among those reachable at cycle 6, where every
+assertion is active. At 2 to 4 bits, smtbmc with yices, bitwuzla or boolector did not
+finish the check of the first list within two to five minutes, and ``abc pdr`` did not
+finish within 90 s. The code compare is covered by ``unit-best`` at the full 10 bits.
+
 Score histogram
 ---------------
 
@@ -949,6 +1144,22 @@ copies. A force held on through a recovery gives a repeated trip.
        whose commit falls in the reset cycles is written after them.
      - ``top-wd_store_load``
      - ``cov_wd_enter_run_waited_for_restoring``, ``status_read.run_pending.set``
+   * - Parameter readbacks before, across and after grid and store recoveries of the
+       encoder's store in both states, timed so that a readback is taken two cycles
+       before the first reset cycle. Across a grid recovery it completes, and the
+       readbacks after it, made while the store restores, return the golden words.
+       Across a store recovery it is lost, PARAM_STATUS bit 1 stays clear until the
+       next readback completes, and PARAM_DATA returns the word of the readback before
+       it. Every word and PARAM_STATUS equal to the model
+     - ``top-wd_readback``
+     - ``cov_wd_grid_recovery_run``, ``cov_wd_grid_recovery_config``,
+       ``cov_wd_store_recovery_run``, ``cov_wd_store_recovery_config``
+   * - LOST_RECORDS set to 65,515 in all three copies before a readout recovery that
+       loses 48 records (all entries held with 40 drops): the count rises by at most
+       one per cycle, stops at 65,535 without wrapping, and LOST is set, both equal to
+       the model
+     - ``top-wd_lost_saturation``
+     - ``cov_wd_readout_recovery_run``
    * - Each monitor's fault with its WATCHDOG bit clear held past its bound (I2C in
        ``top-wd_i2c_disabled``): no recovery,
        nothing counted, no flag. SCRUB then trips one bound after the write that sets its

@@ -46,6 +46,10 @@ switch -glob $block {
     # the encoder selects the aligned result by its pointer and ORs parity errors into suspect
     set shared_inputs {trig_req_i*}
   }
+  bz_best_choice {
+    # capture selects the word's dead-mask bits by quarter, and the encoder decodes its phase
+    set shared_inputs {dead_i* take_i}
+  }
   bz_capture_lane {
     # Samples come from the front-end pins and the quarter through the lock select. The
     # parameter words are the bank registers themselves. Their error bits pass only the

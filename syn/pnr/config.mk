@@ -32,9 +32,10 @@ export ADDITIONAL_TYP_LIBS = $(foreach macro,$(sram_macros),$(sram_dir)/lib/$(ma
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(sram_macros),$(sram_dir)/lib/$(macro)_fast_1p32V_m55C.lib)
 
 export CORNERS = slow fast
-# Repaired to 0.2 ns, the watchdog's worst hold slack at the fast corner came out at
-# 0.171 ns after routing, so its repair aims at 0.3 ns.
-ifeq ($(PNR_BLOCK),bz_watchdog)
+# Repaired to 0.2 ns, the worst hold slack at the fast corner came out at 0.171 ns after
+# routing for the watchdog and at 0.194 ns for the best-choice unit, so their repair aims
+# at 0.3 ns.
+ifneq ($(filter bz_watchdog bz_best_choice,$(PNR_BLOCK)),)
 export HOLD_SLACK_MARGIN = 0.3
 else
 export HOLD_SLACK_MARGIN = 0.2
