@@ -907,19 +907,25 @@ module tb_encoder;
 
   // one copy of one of the encoder's own triplicated registers, a fixed bit per copy
   task automatic upset_copy(input int unsigned target, input int unsigned copy);
-    case ({target[1:0], copy[1:0]})
-      4'h0: u_encoder.u_esum_pointer.g_copy[0].value_q[0] ^= 1'b1;
-      4'h1: u_encoder.u_esum_pointer.g_copy[1].value_q[0] ^= 1'b1;
-      4'h2: u_encoder.u_esum_pointer.g_copy[2].value_q[0] ^= 1'b1;
-      4'h4: u_encoder.u_align_pointer.g_copy[0].value_q[0] ^= 1'b1;
-      4'h5: u_encoder.u_align_pointer.g_copy[1].value_q[1] ^= 1'b1;
-      4'h6: u_encoder.u_align_pointer.g_copy[2].value_q[0] ^= 1'b1;
-      4'h8: u_encoder.u_run_count.g_copy[0].value_q[0] ^= 1'b1;
-      4'h9: u_encoder.u_run_count.g_copy[1].value_q[3] ^= 1'b1;
-      4'hA: u_encoder.u_run_count.g_copy[2].value_q[5] ^= 1'b1;
-      4'hC: u_encoder.u_payload.g_copy[0].value_q[0] ^= 1'b1;
-      4'hD: u_encoder.u_payload.g_copy[1].value_q[0] ^= 1'b1;
-      4'hE: u_encoder.u_payload.g_copy[2].value_q[0] ^= 1'b1;
+    case ({target[2:0], copy[1:0]})
+      5'h00: u_encoder.u_esum_pointer.g_copy[0].value_q[0] ^= 1'b1;
+      5'h01: u_encoder.u_esum_pointer.g_copy[1].value_q[0] ^= 1'b1;
+      5'h02: u_encoder.u_esum_pointer.g_copy[2].value_q[0] ^= 1'b1;
+      5'h04: u_encoder.u_align_pointer.g_copy[0].value_q[0] ^= 1'b1;
+      5'h05: u_encoder.u_align_pointer.g_copy[1].value_q[1] ^= 1'b1;
+      5'h06: u_encoder.u_align_pointer.g_copy[2].value_q[0] ^= 1'b1;
+      5'h08: u_encoder.u_run_count.g_copy[0].value_q[0] ^= 1'b1;
+      5'h09: u_encoder.u_run_count.g_copy[1].value_q[3] ^= 1'b1;
+      5'h0A: u_encoder.u_run_count.g_copy[2].value_q[5] ^= 1'b1;
+      5'h0C: u_encoder.u_payload.g_copy[0].value_q[0] ^= 1'b1;
+      5'h0D: u_encoder.u_payload.g_copy[1].value_q[0] ^= 1'b1;
+      5'h0E: u_encoder.u_payload.g_copy[2].value_q[0] ^= 1'b1;
+      5'h10: u_encoder.u_phase.g_copy[0].value_q[0] ^= 1'b1;
+      5'h11: u_encoder.u_phase.g_copy[1].value_q[1] ^= 1'b1;
+      5'h12: u_encoder.u_phase.g_copy[2].value_q[0] ^= 1'b1;
+      5'h14: u_encoder.u_verdict.g_copy[0].value_q[0] ^= 1'b1;
+      5'h15: u_encoder.u_verdict.g_copy[1].value_q[1] ^= 1'b1;
+      5'h16: u_encoder.u_verdict.g_copy[2].value_q[0] ^= 1'b1;
       default: $fatal(1, "no register %0d copy %0d", target, copy);
     endcase
   endtask
@@ -1026,13 +1032,13 @@ module tb_encoder;
     join_none
     for (int s = 0; s < 30; s++) send_slot(SlotFrame, random_frame(50));
 
-    // Every copy of the energy-sum pointer, the alignment pointer and the run count is upset in
-    // turn. The mismatch event must rise at once and fall after the next edge, and the frames
-    // must still match the model with no slot suspect.
+    // Every copy of the energy-sum pointer, the alignment pointer, the run count, the payload,
+    // the phase and the verdict is upset in turn. The mismatch event must rise at once and fall
+    // after the next edge, and the frames must still match the model with no slot suspect.
     fork
       begin
         repeat (5) @(negedge clk);
-        for (int target = 0; target < 4; target++) begin
+        for (int target = 0; target < 6; target++) begin
           for (int copy = 0; copy < 3; copy++) begin
             check(!events.tmr_mismatch, "copy mismatch before an upset");
             upset_copy(target, copy);
@@ -1275,7 +1281,7 @@ module tb_encoder;
     check(pair_upset >= 0 && anomaly_upset >= 0, "anomaly register upsets not made");
     check(hits_of_bad_word >= 8, $sformatf("%0d reports of the bad word", hits_of_bad_word));
     check(hits_of_other_words == 0, $sformatf("%0d reports of good words", hits_of_other_words));
-    check(tmr_upsets == 12, $sformatf("%0d copy upsets made", tmr_upsets));
+    check(tmr_upsets == 18, $sformatf("%0d copy upsets made", tmr_upsets));
     check(hits_of_bad_word > hits_before_shapes, "no report of the read word at stride 1");
     check(narrow_high >= 20 && narrow_low >= 20, $sformatf(
           "narrow latents at the top %0d, at the bottom %0d", narrow_high, narrow_low));

@@ -44,6 +44,10 @@ of one change. A file that the revision does not hold counts as added whole.
 | M75 to M82 | 11 | lines added by the score histogram (`draw 8 11` with `DRAW_SINCE=98ae190`). `DRAW_CONTROL` names the register file, the SEU manager and the control ranges of `bz_score_hist.sv` (the swap, pointer, sequence and latch registers, the request's verdict, the write and mark decisions, the marks and the events), and `DRAW_DATAPATH` the encoder, scorer and decoder files and the datapath ranges of `bz_score_hist.sv` (the binning, the bin registers, the source select, the increment, the bank writes and the host read). M79 fell on a line of the decoder's error stage that the change touched without changing its logic |
 | M83 to M90 | 12 | lines added by the watchdog and its recoveries (`draw 8 12` with `DRAW_SINCE=c5f225e`). `DRAW_CONTROL` names the scope state, locked record, sequencer, reset lines, tag, rounds and status ranges of `bz_watchdog.sv`, the cut copy and held flag of `bz_accept_ctrl.sv`, the held requests, load refusal and restoring ranges of the register file, and the files of `rtl/store` and `rtl/timing`. `DRAW_DATAPATH` names `bz_wd_monitor.sv`, the verdict delay, FRAME check and monitor inputs of `bz_watchdog.sv`, and the drop, owed and lost arithmetic of `bz_accept_ctrl.sv`. All four control rows and three datapath rows fell in `bz_watchdog.sv`, and M85 left the table |
 | M91 | 13 | one control row in place of M85 (`draw 1 13 control` with the files and revision of seed 12) |
+| M92 to M99 | 14 | lines added by the best-choice payload (`draw 8 14` with `DRAW_SINCE=3a721e4`). `DRAW_CONTROL` names `bz_encoder.sv`, `bz_trig_framer.sv` and the register file, and `DRAW_DATAPATH` names `bz_best_select.sv` and `bz_best_choice.sv`. All four control rows fell in `bz_encoder.sv`, and M99 left the table |
+| M100 | 15 | one control row in the framer's packing of the list (`draw 1 15 control` with `DRAW_CONTROL` naming `bz_trig_framer.sv` and the revision of seed 14), because no row of seed 14 fell in the framer |
+| M101 | 16 | one datapath row in place of M99 (`draw 1 16 datapath` with the files and revision of seed 14) |
+| M102 | 17 | one control row in place of M86 (`draw 1 17 control` with `DRAW_SINCE=c5f225e` and `DRAW_CONTROL` naming `bz_watchdog.sv`, `bz_accept_ctrl.sv` and the register file) |
 
 ## Rows that leave the table
 
@@ -68,3 +72,5 @@ highest number in `table.tsv` and `removed.tsv`, so a number is never reused.
 | M20 | its line went when the lane stages were merged, and the difference is now clamped from the borrow of one subtraction, which is another fault |
 | M27 | its line went when each parity check was tied to the stage of the word that its register holds, and the energy register is now checked in stage 2 by another line |
 | M85 | does not build, because the unit testbench upsets the copies of each reset line in `g_line[s].g_copy[k]`, which the mutated loop no longer generates |
+| M86 | its line went when the grid-hold branch of the watchdog's record stopped setting the slot flag, which no unit reads before the record locks again |
+| M99 | does not build, because the unit testbench deposits into the held lists in `g_hold[i]`, which the mutated loop no longer generates |
