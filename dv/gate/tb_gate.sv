@@ -32,6 +32,7 @@ module tb_gate;
   localparam [7:0] RegActShift = 8'h09;
   localparam [7:0] RegDecDenseShift = 8'h12;
   localparam [7:0] RegShape = 8'h52;
+  localparam [7:0] RegTrigPayload = 8'hF4;
   localparam [7:0] StatusRun = 8'h02;
   localparam [7:0] StatusDecEnabled = 8'h40;
   localparam [7:0] StatusDecSwept = 8'h80;
@@ -160,6 +161,7 @@ module tb_gate;
   integer first_line;
   reg [63:0] dead_mask;
   reg [15:0] shape;
+  reg trig_payload;
   integer settings_mode;
   integer settings_found;
   integer settings_enc_shifts;
@@ -368,6 +370,7 @@ module tb_gate;
     begin
       file = open_case(file_name);
       found = 0;
+      trig_payload = 1'b0;
       enc_shifts = 0;
       dec_shifts_found = 0;
       frames_value = -1;
@@ -432,6 +435,10 @@ module tb_gate;
               "link_half": begin
                 in_range = value == 0 || value == 1;
                 shape[14] = value == 1;
+              end
+              "trig_payload": begin
+                in_range = value == 0 || value == 1;
+                trig_payload = value == 1;
               end
               "anomaly_mode": settings_mode = value;
               "frames": frames_value = value;
@@ -807,9 +814,9 @@ module tb_gate;
       $sformat(settings_file, "settings_%0s.txt", format_name);
       read_settings(settings_file, settings_found, settings_enc_shifts, settings_dec_shifts,
                     case_frames);
-      if (settings_found != 14 + (dead_mask != 0)) begin
+      if (settings_found != 14 + (dead_mask != 0) + trig_payload) begin
         $display("TEST FAILED gate: %0d settings in %0s, %0d wanted", settings_found,
-                 settings_file, 14 + (dead_mask != 0));
+                 settings_file, 14 + (dead_mask != 0) + trig_payload);
         $finish;
       end
       if (case_frames < 1 || case_frames > CaseFrames) begin
@@ -891,6 +898,10 @@ module tb_gate;
       register_write(RegShape, WriteBytes, mask_bytes);
       $display("SHAPE and DEAD_MASK written at cycle %0d", cycle);
       $fflush();
+      if (trig_payload) begin
+        register_write(RegTrigPayload, 1, 1);
+        $display("TRIG_PAYLOAD written at cycle %0d", cycle);
+      end
     end
 
     // The decoder's sweep starts with the ANOMALY_MODE write and must have read every

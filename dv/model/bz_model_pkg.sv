@@ -105,7 +105,7 @@ package bz_model_pkg;
 
   // trigger format of a SHAPE value, and its latent width and field
   function automatic bz_trig_format_t shape_format(bz_shape_t shape);
-    bz_trig_format_t format;
+    bz_trig_format_t format = TrigFormatReset;
     format.link_half = shape.link_half;
     format.latent_bits = shape.latent_bits;
     return format;
