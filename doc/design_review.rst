@@ -472,6 +472,45 @@ were found in what a SEFI or a recovery does.
      - ``top-wd_readout_full`` (all entries held with drops counted, LOST_RECORDS and
        the event-number gap), ``unit-readout``
 
+Findings of the best-choice review
+----------------------------------
+
+The best-choice payload plan was reviewed with the requirements and the whole plan. The
+code was found monotonic and exact below 128, 65,535 codes to 703, six and two entries
+of 16 bits fill the two latent fields, the six highest of 64 unique keys lie in the four
+word lists, and about three lists wait between cycle 7 and the scorer's result cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Full link, channels 0 to 5 at energy 128, channel 6 at 129 and the rest 0. All
+       seven have code 128, because truncation drops bit 0 of 129. Choosing by energy
+       demands channel 6 but leaves open which five others follow, so a model and the
+       design disagree whenever more than N channels share a code bin, which is common
+       in high-energy showers.
+     - low
+     - One key decides both choice and order: higher code first, then lower channel
+       number. Energies that share a code are ranked by channel and not by their
+       untruncated values, and the specification says so with this example.
+     - ``unit-best``, ``unit-model``, ``top-best_vectors`` (sets ``best_full`` and
+       ``best_half``)
+   * - B2
+     - Best-choice payload with a parity upset in a held list register. The slot is
+       flagged suspect, so the histogram counts the frame in EXCLUDED although its score
+       is correct, and a check that the histogram does not depend on the payload fails
+       under upsets.
+     - note
+     - None needed, suspect frames are excluded by rule. The payload comparison runs
+       without upsets, and the parity upset test checks EXCLUDED.
+     - ``top-best_compare``, ``top-best_parity_upset``
+
 Findings of the watchdog revision review
 ----------------------------------------
 

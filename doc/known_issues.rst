@@ -295,3 +295,27 @@ Design weaknesses
    * - Fixed random seeds in the store bench
      - The benches of ``unit-store`` seed their own generators with fixed values, so
        runs on other seeds differ only in the initial values of the design.
+   * - Held lists move with the final lists, not with the take
+     - The three held lists of ``bz_best_choice`` move on with each slot's final list,
+       and the encoder takes the last one in cycle 18. A take returns its own slot's
+       list only while capture delivers a word in every cycle, which holds from lock to
+       the next reset or grid recovery. A stop of the words with takes still pulsed,
+       which the block never makes, would return an older slot's list for two takes.
+   * - Proof of the best-choice selection at a one-bit code
+     - ``make formal-best`` proves the word network and the merge complete (k-induction,
+       depth 5) at a code width of 1 bit, where every non-zero code is equal, so the
+       proof orders keys by channel number only. A bounded proof at 2 bits to depth 7
+       (abc bmc3) passed in 129 s outside CI, and the solvers did not finish at 3 or 4
+       bits in 2 to 5 minutes. ``unit-best`` checks the comparison of different codes
+       at the full 10 bits.
+   * - Framer format assertion after a grid recovery
+     - The framer's ``a_format_in_configuration`` assumes that its format copy changes
+       only in the configuration state. After a grid recovery in the run state with a
+       format other than the reset one, the copy is reset and reloads while the run
+       state holds, and the assertion can fire although the frames are correct. No
+       test has shown it, and the encoder's payload assertion skips the two cycles
+       after its reset for this reason.
+   * - Histogram compared across payloads in part
+     - ``top-best_compare`` reads EXCLUDED and each counting bin with two bins on
+       either side in both payloads, not the whole bank, because a full bank read
+       costs about 76,000 cycles per run.

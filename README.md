@@ -14,7 +14,8 @@ then the rounded mean of its live neighbors. For a trigger link of half the band
 the latent width can be set from 2 to 6 bits and the frames sent as 64 bits in four
 16-bit words. The frames of a period are counted into a 32-bin histogram of the
 distance score or the reconstruction error, which a host reads over I2C while the
-block runs. Control state is triplicated, parameters are scrubbed from SECDED golden
+block runs. The latent field can carry instead the channels of highest energy.
+Control state is triplicated, parameters are scrubbed from SECDED golden
 copies, and datapath registers carry parity.
 
 ```
@@ -26,6 +27,7 @@ copies, and datapath registers carry parity.
    +------------ bz_encoder -------------+    bz_readout <---- bz_latency_buffer
    | bz_capture -> bz_conv -> bz_dense   |     accept ctrl       4 banks + meta
    |      |        -> bz_scorer -> delay |     derandomizer      (SECDED, SRAM)
+   |      +-> bz_best_choice --^ list    |
    +------|------------|--------^----|---+     serializer             ^
           |   latents, |  recon |    | result      |                  |
           |       acts v        |    |             |                  |
@@ -120,6 +122,16 @@ copies, and datapath registers carry parity.
   state can start, and a readout recovery keeps the event number and counts the
   records it loses in LOST_RECORDS. WATCHDOG enables each monitor, and
   SEFI_RECOVERIES, I2C_TIMEOUTS and one sticky flag per monitor count the trips.
+- A best-choice trigger payload. TRIG_PAYLOAD replaces the latents in the frame's latent
+  field with the six channels of highest energy on the full link, or two on the half
+  link, each as its 6-bit channel number and a 10-bit floating code of its energy after
+  zero suppression (exact below 128, masked channels at 0). One key orders and chooses
+  them: higher code first, then lower channel number. A new unit `bz_best_choice` in the
+  encoder forms the codes, picks each word's six highest keys in a two-stage network and
+  merges them into the slot's list, all in parity-protected registers, and the list
+  takes the latents' place in the alignment entries in cycle 18. The anomaly bits,
+  energy sum, flags, histogram and records are the same in both payloads, and the
+  latency stays 32 cycles.
 
 The ports, formats, registers and error behaviour are specified in
 `doc/interface.rst`. The unit structure and internal timing are in `doc/design.rst`,
@@ -202,6 +214,7 @@ also 20 %, and a port with logic on both sides half the period.
 | `bz_trig_framer` | whole unit, with its format copy and the half-link frame | 4,122 |
 | `bz_score_hist` | whole unit, placed at 30 % utilization | 20,281 |
 | `bz_watchdog` | whole unit, hold repaired to 0.3 ns | 1,477 |
+| `bz_best_choice` | whole unit, hold repaired to 0.3 ns | 11,810 |
 | `bz_dec_dense_group` | one of the eight filter groups of the decoder's dense layer | 88,439 |
 | `bz_dec_tconv_filter` | one of the eight filters of the transposed convolution, without the sum across filters | 18,433 |
 | `bz_dec_error` | whole unit | 14,836 |
