@@ -909,7 +909,7 @@ module tb_slowctrl;
   endtask
 
   // register transfers checked against the model
-  task automatic reg_write(input logic [7:0] pointer, input logic [7:0] data[$]);
+  task automatic reg_write_transfer(input logic [7:0] pointer, input logic [7:0] data[$]);
     bit ack;
     i2c_start();
     i2c_write_byte({TargetAddr, 1'b0}, ack);
@@ -945,8 +945,8 @@ module tb_slowctrl;
   endtask
 
   // pointer write, repeated start, then reads
-  task automatic reg_read_bytes(input logic [7:0] pointer, input int unsigned count,
-                                output logic [7:0] data[$]);
+  task automatic reg_read_transfer(input logic [7:0] pointer, input int unsigned count,
+                                   output logic [7:0] data[$]);
     bit ack;
     i2c_start();
     i2c_write_byte({TargetAddr, 1'b0}, ack);
@@ -956,6 +956,42 @@ module tb_slowctrl;
     model.pointer = pointer;
     read_bytes(count, data);
     i2c_stop();
+  endtask
+
+  // One process runs every register transfer, so that the transfer code is built once
+  // rather than copied into each of the hundreds of calls.
+  bit transfer_busy = 1'b0;
+  bit transfer_read;
+  logic [7:0] transfer_pointer;
+  int unsigned transfer_count;
+  logic [7:0] transfer_data[$];
+
+  initial
+    forever begin
+      wait (transfer_busy);
+      if (transfer_read) reg_read_transfer(transfer_pointer, transfer_count, transfer_data);
+      else reg_write_transfer(transfer_pointer, transfer_data);
+      transfer_busy = 1'b0;
+    end
+
+  task automatic reg_write(input logic [7:0] pointer, input logic [7:0] data[$]);
+    wait (!transfer_busy);
+    transfer_read = 1'b0;
+    transfer_pointer = pointer;
+    transfer_data = data;
+    transfer_busy = 1'b1;
+    wait (!transfer_busy);
+  endtask
+
+  task automatic reg_read_bytes(input logic [7:0] pointer, input int unsigned count,
+                                output logic [7:0] data[$]);
+    wait (!transfer_busy);
+    transfer_read = 1'b1;
+    transfer_pointer = pointer;
+    transfer_count = count;
+    transfer_busy = 1'b1;
+    wait (!transfer_busy);
+    data = transfer_data;
   endtask
 
   task automatic reg_read(input logic [7:0] pointer, input int unsigned count);
