@@ -42,21 +42,24 @@ Targets and sign-off
    * - Drivers over the fanout limit and thin hold margin in the layouts
      - Every block of ``make pnr`` that was routed on this revision or the layer-shape
        revision has no slew or capacitance violation, but drivers remain over the
-       platform's fanout limit of 8: 1 in the latency buffer, 1 in the capture lane, 33
+       platform's fanout limit of 8: 2 in the latency buffer, 55 in the best-choice unit, 1 in the capture lane, 33
        in the mask stage, 64 in the convolution's filter unit, 127 in the dense latent,
        43 in the framer, 163 in the histogram, 20 in the watchdog,
        105 in the scorer, 45 in the transposed-convolution filter, 183 in the
        activation delay, 37 in the error stage and 287 in the decoder's dense group.
        The worst hold slack at the fast corner is positive everywhere but at or below
-       the flow's 0.2 ns repair margin in several blocks, +0.17 ns in the latency
-       buffer, +0.15 ns in the capture lane, +0.196 ns in the dense latent and +0.199 ns
+       the flow's 0.2 ns repair margin in several blocks, +0.194 ns in the best-choice
+       unit (repaired to 0.2 ns; its block now repairs to 0.3 ns, and that layout was
+       not finished on this revision), +0.15 ns in the capture lane, +0.196 ns in the dense latent and +0.199 ns
        in the histogram. The framer has +0.206 ns and the watchdog, repaired to 0.3 ns,
        +0.283 ns. The error stage, the scorer, the activation delay, the convolution's
        filter unit, the dense latent and the transposed-convolution filter were laid out
        on the layer-shape RTL, which this revision does not change in those units. The
-       latency buffer, whose write side and cut copies this revision changes, the
        capture lane, the mask stage and the histogram were laid out on earlier
-       revisions, and the framer and the watchdog on this one.
+       revisions, the framer and the watchdog on the watchdog revision, and the latency
+       buffer (hold +0.28 ns) and the best-choice unit on this one. The best-choice
+       layout ran on the unit's RTL before a rewrite of its merge function that keeps
+       the logic and changes only its text.
    * - Gate-level test without delays and on the trigger link only
      - ``make gate`` simulates the netlist of ``make synth`` in Icarus from X without
        the cell delays (``-gno-specify``), so it shows function and a known state
@@ -64,38 +67,65 @@ Targets and sign-off
        rather than loaded over I2C, only the settings of the case set and CTRL are
        written and STATUS is read over I2C, and the readout link, fast commands,
        upsets, the histogram's registers and the watchdog's recoveries are not
-       exercised at gate level. On this revision's netlist only the reset check ran,
-       and passed; the frame test was not run on it. On the histogram revision's
-       netlist it ran 40 frames of one half-link format set (16 latents of 2 bits),
-       not the plain set of 200 frames. Two Icarus builds of the netlist at once ran out of the machine's
+       exercised at gate level. On this revision's netlist the reset check passed and
+       a run of 24 frames of the full-link best-choice set (``+FORMAT_SET=best_full``) was started and had not ended. The plain set of 200 frames has not run since the decoder
+       revision, and one half-link set of 40 frames ran on the histogram revision's
+       netlist. Two Icarus builds of the netlist at once ran out of the machine's
        memory, so they must run one at a time.
    * - Top-level tests on seeds 2 to 6 not run on this revision
-     - ``make seeds SEEDS="2 3 4 5 6"`` was not run on this revision. On seed 2, 41 of
-       the shorter tests passed on a build of this revision's design with an earlier
-       state of the testbench, each with SEFI_RECOVERIES and I2C_TIMEOUTS at 0. No
-       watchdog test, and nothing on seeds 3 to 6, has run. ``unit-watchdog`` and
-       ``unit-readout`` passed on seeds 1 to 5 and ``unit-slowctrl`` on seeds 1 to 3.
+     - ``make seeds SEEDS="2 3 4 5 6"`` was not run whole on this revision. The nine
+       top-level tests that this revision adds (``best_latency``, ``best_change``,
+       ``best_refused``, ``best_copy_upset``, ``best_parity_upset``, ``best_compare``,
+       ``best_vectors``, ``wd_readback`` and ``wd_lost_saturation``) ran on seeds 2 to 6
+       from the build without coverage. 41 of the 45 runs were made and 40 passed; ``wd_readback`` failed on seed 2 (below), and four runs of seed 6 were not made. The other tests last ran on
+       more seeds on earlier revisions (41 shorter tests on seed 2 on the watchdog
+       revision's design). ``unit-best`` passed on seeds 1 to 8.
+   * - ``top-wd_readback`` fails on seed 2
+     - On seed 2 the test counts one I2C time-out event from the recovery lines where
+       it expects none, while I2C_TIMEOUTS reads 0 and every readback equals the model.
+       The cause has not been found, so it is not known whether the test's event count
+       or the design is wrong. The test passes on seed 1, which ``make ci`` runs.
+
    * - Long campaign not run on this revision
-     - ``make campaign-long`` has not been run on this revision or the histogram's, so
-       the four-seed figure of the README is of the dead-channel mask revision, no long
-       campaign has run on the half link, and no false trip of the watchdog has been
-       looked for beyond the CI seed of ``top-campaign`` and the other top-level tests.
-   * - ``make ci`` run time
-     - ``.ci/run`` on this revision took 79 minutes for its 198 targets on an 8-core
-       machine that ran a layout beside it for its first 40 minutes, more than the aim of
-       about 30 minutes. Every target passed except ``coverage-report``, which failed on
-       the five cover points of the I2C watchdog tests. The report now lists those points
-       apart and passes on the same data, but the whole run was not repeated. The
-       targets took 31,279 s of processor time in all, against about 16,000 s on the
-       predecessor, so 8 idle cores need at least an hour.
-   * - I2C watchdog tests outside the coverage build
-     - ``top-wd_i2c`` and ``top-wd_i2c_disabled`` hold SDA for the I2C monitor's
-       2^21 cycles, two and one times, which takes 15 to 19 and 7 to 8 minutes of
-       simulation without coverage and about six times as long with it. ``make ci`` runs them
-       from a second build of the testbench without coverage (``make
-       top-plain-build``), so their cover points (the I2C trip in each state, the hold
-       with the bit clear and a write of STICKY3) are not in the cover report. The
-       tests check the same events themselves.
+     - ``make campaign-long`` has not been run on this revision or the two before it,
+       so the four-seed figure of the README is of the dead-channel mask revision. Its
+       seeds 102 and 104 now run in the best-choice payload, and only short runs of the
+       campaign in that payload were made (seed 102 with 150 upsets and seed 104 with 300,
+       both without an escape). No false trip of the watchdog has been looked for beyond
+       the CI seed of ``top-campaign`` and the other top-level tests.
+
+   * - ``make ci`` processor time above the CI budget
+     - The per-landing check must stay within 12,000 s of processor time summed over the
+       targets of ``make ci``, so that it ends in under 100 minutes on two cores. On this
+       revision's tests (before the slow-control bench change and the fix of
+       ``top-format_copy_upset`` below), ``.ci/run`` from a clean clone with an empty
+       HOME, restricted to six of eight cores that other builds and a layout shared,
+       used 22,916 s of processor time for its 215 targets in 84 minutes. 214 passed.
+       ``top-format_copy_upset`` failed because it still expected the framer's format
+       copy to be 4 bits wide; the test was corrected and passes on seed 1 from a build
+       without coverage, and the whole run was not repeated. The machine was loaded to
+       10 to 18 runnable processes on 8 cores, which inflates processor times
+       against the idle figure of 20,589 s that the previous revision measured. The
+       budget is missed. This revision moved the eight full-load tests to the build
+       without coverage (about 280 s each against about 600 s) and cut the slow-control
+       bench's build from about 1,000 s to 16 s by running every register transfer from
+       one process, which every slow-control mutant and ``unit-slowctrl`` rebuild. The
+       top-level tests in the coverage build remain the largest share (about 12,000 s
+       under that load), each about 2.4 times slower than without coverage. No
+       ``.ci/run`` with only two cores was made, and no idle measurement of this
+       revision's whole run exists.
+
+   * - Tests outside the coverage build
+     - ``make ci`` runs ten top-level tests from a second build of the testbench without
+       coverage (``make top-plain-build``, list in ``dv/top/tests_plain.list``), because
+       the coverage build runs them about 2.4 times slower. ``top-wd_i2c`` and
+       ``top-wd_i2c_disabled`` hold SDA for the I2C monitor's 2^21 cycles, so their cover
+       points (the I2C trip in each state, the hold with the bit clear and a write of
+       STICKY3) are not in the cover report, and the tests check the same events
+       themselves. The eight full-load tests (``full_load_enc0`` to ``full_load_dec3``,
+       about 280 s each without coverage against about 600 s with it) hit only cover
+       points that ``top-i2c`` and the loading tests also hit, so the coverage figure is
+       taken without them.
 
 Design weaknesses
 -----------------

@@ -1,5 +1,6 @@
 localparam int FcuPasses = 3;
 localparam int FcuCopies = 3;
+// LATENT_BITS and LINK_HALF, the format bits this test upsets
 localparam int FcuFormatBits = 4;
 localparam int FcuSliceBits = 1 + FilterCountWidth + LatentCountWidth + LatentBitsWidth;
 localparam int FcuKinds = 3;
@@ -64,8 +65,10 @@ function automatic bit fcu_find_copies();
     string name;
     name = $sformatf("u_framer.u_format.g_copy[%0d].value_q", copy);
     fcu_framer[copy] = du_flop(name);
-    if (fcu_framer[copy] < 0 || upset_flop_width[fcu_framer[copy]] != FcuFormatBits) begin
-      env.error($sformatf("%s is not in the design as a %0d-bit register", name, FcuFormatBits));
+    if (fcu_framer[copy] < 0 || upset_flop_width[fcu_framer[copy]] != $bits(bz_trig_format_t))
+    begin
+      env.error($sformatf("%s is not in the design as a %0d-bit register", name,
+                          $bits(bz_trig_format_t)));
       found = 1'b0;
     end
     for (int k = 0; k < NumLatents; k++) begin

@@ -269,17 +269,17 @@ on the watchdog revision's, which this revision changes only as described here.
 | best-choice payload at the top level | latency 32 and no frame lost over 2,000 slots on the full and 2,000 on the half link with 14,188 frames equal to the model; five runs changing between the latents and the list on both links with all 2,525 frames in flight suspect and 300 clean frames of each run equal to the model; run-state writes of TRIG_PAYLOAD refused (REFUSED_WRITES +1 each, REFUSED, value kept); 144 flips of the TRIG_PAYLOAD copies (register file, encoder, framer) with TMR_CORRECTED +144 and no output changed; 14 parity flips in the unit's 7 registers flag exactly their 14 slots with PARITY_HITS 14 and EXCLUDED 14 in the list payload and nothing in the latent payload; anomaly bits, energy sums, flags, records (2,153 words) and the histogram words read equal in both payloads over 700 slots; every test with SEFI_RECOVERIES and I2C_TIMEOUTS at 0 | as specified | `make top-best_latency`, `make top-best_change`, `make top-best_refused`, `make top-best_copy_upset`, `make top-best_parity_upset`, `make top-best_compare` |
 | best-choice vectors | 96 frames of the full-link set and 96 of the half-link set, with a dead-channel mask, zero suppression, channels at 65,535, frames with fewer than N channels above 0 and eight channels in one code bin (review finding B1), every trigger word equal to NumPy | every word equal | `make top-best_vectors` |
 | best-choice unit and proof | 2,464 lists at full rate against the bench's own reference (every case of the plan, every exponent), 84 parity flips each flagging exactly its slot and 77 copy flips changing no list, seeds 1 to 8; the selection and merge proved complete by k-induction at a 1-bit code (depth 5, 20 s), see `doc/known_issues.rst` | every check passes | `make unit-best`, `make formal-best` |
-| line and branch coverage of the RTL | 98.5% of Verilator's points (1,038 of 1,054) over every unit and top-level test of the coverage build, `bz_watchdog.sv`, `bz_accept_ctrl.sv` and `bz_serializer.sv` at 100%, 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
-| cover points of the test plan | 432 of 437 hit, none of the 427 points named in `doc/test_plan.rst` missing from the data; the 5 points of the I2C watchdog tests, which run from the build without coverage, listed in `dv/coverage_outside.txt` and not counted | every point hit | `make ci` (coverage-report) |
-| mutants killed | 80 of 82 killed, M09 and M86 waived with their reasons in `dv/mutants/waivers.txt`; of the rows M83 to M91 over the watchdog's and the recoveries' lines (four control and four datapath rows, M85 removed because it does not build) seven killed and M86 waived as equivalent | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| `make ci` run time | from a clean clone with an empty HOME on a machine of 8 cores that ran a layout beside it for its first 40 minutes: 197 of 198 targets passed in 79 minutes (4,735 s from the first target's start to the last one's end, 31,279 s of processor time); coverage-report failed on the five cover points of the I2C watchdog tests that run without coverage, and the report then learned to list those points apart (`dv/coverage_outside.txt`) and passes on the same data; the whole run was not repeated | about 30 minutes | `.ci/run` |
-| top-level tests on more seeds | 89 of the 330 runs of the 66 top-level tests on seeds 2 to 6 run, all passed: format_vectors, half_latency and link_change among the 17 tests run on all five seeds, half_training on three; the other 241 runs were not run on this revision (`doc/known_issues.rst`). On the dead-channel mask revision all 57 tests passed on each seed | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
+| line and branch coverage of the RTL | 98.4% of Verilator's points (1,108 of 1,126) over every unit test and every top-level test of the coverage build (all top-level tests but the ten of `dv/top/tests_plain.list`), 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
+| cover points of the test plan | 463 of 468 hit, none of the 458 points named in `doc/test_plan.rst` missing from the data, the 31 best-choice points among them; the 5 points of the I2C watchdog tests, which run from the build without coverage, listed in `dv/coverage_outside.txt` and not counted | every point hit | `make ci` (coverage-report) |
+| mutants killed | 88 of 89 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; M86 left the table with its line; of the rows M92 to M101 over the best-choice unit, the encoder's select and the framer's packing (five control and four datapath rows, M99 removed because it does not build) all nine killed, and M102 in place of M86 killed | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
+| `make ci` run time | from a clean clone with an empty HOME on six of eight cores shared with other builds and a layout: 214 of 215 targets passed in 84 minutes (5,062 s from the first target's start to the last one's end, 22,916 s of processor time); `top-format_copy_upset` failed on the framer's wider format copy and passes after its correction, and the whole run was not repeated; the slow-control bench's build was cut from about 1,000 s to 16 s after this run | about 30 minutes; at most 12,000 s of processor time | `.ci/run` |
+| top-level tests on more seeds | the nine top-level tests that this revision adds on seeds 2 to 6: 40 of 41 runs made passed, `wd_readback` failed on seed 2 (`doc/known_issues.rst`), four runs of seed 6 not made; the other tests not run on more seeds on this revision | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
 | triplicated bits kept as three flops | all 4,979 bits of 552 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the encoder's 272 registers (1,539 bits) with the best-choice unit's and TRIG_PAYLOAD's copies among them | every bit | `make synth` |
 | synthesized size | 1,153,142 cells of which 21 are SRAM macros, 16.97 mm2 of standard cells; the best-choice unit 11,810 cells (synthesis of `make pnr PNR_BLOCK=bz_best_choice`); 25 minutes and 5.2 GB on a machine shared with other builds | | `make synth` |
 | setup slack at 64 MHz, slow corner, before placement | +4.69 ns after design-rule repair, without wires or clock tree, from a capture lane's input quarter copy to its energy register's parity; the best-choice network +9.62 ns (from the quad register to the word register), the watchdog +9.54 ns, the histogram +7.01 ns, the golden SRAM read paths +5.50 ns, the framer +10.09 ns; hold -0.61 ns before the clock tree | no negative slack | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
-| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on this revision's netlist (107 s of Icarus) | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
-| trigger frames of the gate-level netlist from X | not run on this revision's netlist; the histogram revision's netlist: 40 of 40 frames of the half-link format set of 16 latents of 2 bits (`+FORMAT_SET=half_w2k16 +FRAMES=40`, ANOMALY_MODE 0x9, 11 frames with anomaly bits other than the distance bits) equal to NumPy, no unknown control output, in 2,089 s of Icarus; earlier revisions: half link on this revision's netlist (before the dense latent's per-row checks): 80 of 80 frames of the format set of 16 latents of 2 bits (`+FORMAT_SET=half_w2k16`, SHAPE 0x67FB, ANOMALY_MODE 0x9, 22 frames with anomaly bits other than the distance bits) equal to NumPy in all four 32-bit words, bits 31:16 at 0, word 0 32 cycles after word 3, no unknown control output, in 6,498 s of Icarus with 3.9 GB beside other runs; dead-channel mask revision: 120 of 120 frames equal to NumPy in all 128 bits with eight channels masked (DEAD_MASK 0x02482800C2000000, the random mask group of the NumPy mask set, decoder enabled in ANOMALY_MODE 0x1, 59 frames with anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 21,362 cycles in 3,411 s of Icarus with 3.9 GB beside other runs; 120 of 120 frames of the group with a channel without live neighbors at stride 1 with two filters (`+MASK_SET=isolated +MASK_CASES=mask_s1f2k16`, SHAPE 0x07F1) in 3,092 s; decoder revision: 200 of 200 frames of the plain set | every frame equal, 32 cycles on every frame | `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS="+MASK_SET=random +FRAMES=120"` |
+| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on this revision's netlist (117 s of Icarus) | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
+| trigger frames of the gate-level netlist from X | not finished on this revision's netlist (24 frames of the best-choice set `best_full` started); the histogram revision's netlist: 40 of 40 frames of the half-link format set of 16 latents of 2 bits (`+FORMAT_SET=half_w2k16 +FRAMES=40`, ANOMALY_MODE 0x9, 11 frames with anomaly bits other than the distance bits) equal to NumPy, no unknown control output, in 2,089 s of Icarus; earlier revisions: half link on this revision's netlist (before the dense latent's per-row checks): 80 of 80 frames of the format set of 16 latents of 2 bits (`+FORMAT_SET=half_w2k16`, SHAPE 0x67FB, ANOMALY_MODE 0x9, 22 frames with anomaly bits other than the distance bits) equal to NumPy in all four 32-bit words, bits 31:16 at 0, word 0 32 cycles after word 3, no unknown control output, in 6,498 s of Icarus with 3.9 GB beside other runs; dead-channel mask revision: 120 of 120 frames equal to NumPy in all 128 bits with eight channels masked (DEAD_MASK 0x02482800C2000000, the random mask group of the NumPy mask set, decoder enabled in ANOMALY_MODE 0x1, 59 frames with anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 21,362 cycles in 3,411 s of Icarus with 3.9 GB beside other runs; 120 of 120 frames of the group with a channel without live neighbors at stride 1 with two filters (`+MASK_SET=isolated +MASK_CASES=mask_s1f2k16`, SHAPE 0x07F1) in 3,092 s; decoder revision: 200 of 200 frames of the plain set | every frame equal, 32 cycles on every frame | `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS="+MASK_SET=random +FRAMES=120"` |
 | layout of a capture lane at 64 MHz, merged stages and quarter select | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.68 ns slow and +4.45 ns fast, hold +0.50 and +0.15 ns, 3,420 cells; 1 driver over the fanout limit of 8; the worst path runs from a pedestal word through the merged pedestal-to-threshold stage to the energy register | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_capture_lane` |
 | layout of the capture's mask stage at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +1.53 ns slow and +5.91 ns fast, hold +0.57 and +0.22 ns, 17,387 cells; 33 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_capture_mask` |
 | layout of the latency buffer at 64 MHz | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.68 ns slow and +6.58 ns fast, hold +0.66 and +0.28 ns, 7,556 cells and 17 SRAM macros, in 41 minutes beside other builds; 2 drivers over the fanout limit of 8 (histogram revision: +4.53 and +6.50 ns, hold +0.57 and +0.17 ns) | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
