@@ -685,6 +685,17 @@ def draw_shape_params(rng, shape):
     return words & 0xFFFF
 
 
+def decoder_for_set(rng, result, shape):
+    """Decoder words drawn for one case set, 0 where the shape does not read, with the
+    reconstruction thresholds at the 40th and 75th percentile of its error."""
+    _, dec_read = words_read(shape)
+    dec_words = draw_decoder(rng)
+    dec_words[~dec_read] = 0
+    err = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)["err"]
+    set_rthr(dec_words, [int(np.percentile(err, 40)), int(np.percentile(err, 75))])
+    return dec_words, decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)
+
+
 def write_shape_set(out, name, spec, seed, index):
     """Words, frames, settings and NumPy results of one shape set."""
     shape = {key: spec[key] for key in RESET_SHAPE}
@@ -700,12 +711,7 @@ def write_shape_set(out, name, spec, seed, index):
     if shape["stride"] == 1:
         assert result["act"].min() > 0, f"{name}: an activation is 0"
 
-    _, dec_read = words_read(shape)
-    dec_words = draw_decoder(rng)
-    dec_words[~dec_read] = 0
-    err = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)["err"]
-    set_rthr(dec_words, [int(np.percentile(err, 40)), int(np.percentile(err, 75))])
-    dec = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)
+    dec_words, dec = decoder_for_set(rng, result, shape)
 
     with open(out / f"params_{name}.hex", "w") as f:
         f.write(HEADER + "\n")
@@ -927,12 +933,7 @@ def write_format_set(out, name, spec, seed, index):
     set_thresholds(words, [int(np.percentile(score, 50)), int(np.percentile(score, 80))])
     result = encode(samples, words, shifts, shape, mask)
 
-    _, dec_read = words_read(shape)
-    dec_words = draw_decoder(rng)
-    dec_words[~dec_read] = 0
-    err = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)["err"]
-    set_rthr(dec_words, [int(np.percentile(err, 40)), int(np.percentile(err, 75))])
-    dec = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)
+    dec_words, dec = decoder_for_set(rng, result, shape)
 
     with open(out / f"params_{name}.hex", "w") as f:
         f.write(HEADER + "\n")
@@ -1075,12 +1076,7 @@ def write_best_set(out, name, spec, seed, index):
     assert (energy_code(bins) == energy_code(BEST_BIN_ENERGY)).all()
     assert channels[-2].tolist() == BEST_BIN_CHANNELS[:entries]
 
-    _, dec_read = words_read(shape)
-    dec_words = draw_decoder(rng)
-    dec_words[~dec_read] = 0
-    err = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)["err"]
-    set_rthr(dec_words, [int(np.percentile(err, 40)), int(np.percentile(err, 75))])
-    dec = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)
+    dec_words, dec = decoder_for_set(rng, result, shape)
 
     with open(out / f"params_{name}.hex", "w") as f:
         f.write(HEADER + "\n")
