@@ -9,7 +9,7 @@ depth 5
 smtbmc yices
 
 [script]
-read_slang -G CodeWidth=1 bz_pkg.sv bz_tmr_reg.sv bz_par_reg.sv bz_rst_vote.sv bz_best_select.sv formal_best.sv --top formal_best
+read_slang -G CodeWidth=1 bz_pkg.sv bz_tmr_reg.sv bz_par_reg.sv bz_rst_vote.sv bz_best_merge.sv bz_best_select.sv formal_best.sv --top formal_best
 prep -top formal_best
 async2sync
 
@@ -18,5 +18,6 @@ async2sync
 ../../rtl/common/bz_tmr_reg.sv
 ../../rtl/common/bz_par_reg.sv
 ../../rtl/common/bz_rst_vote.sv
+../../rtl/encoder/bz_best_merge.sv
 ../../rtl/encoder/bz_best_select.sv
 formal_best.sv

@@ -52,41 +52,8 @@ module bz_best_select
     logic error;
   } stage_ctl_t;
 
-  // Top out_count of two ordered lists by rank. Every channel of b lies above every
-  // channel of a, so b passes a only with a higher code and no channel compare is needed.
-  // Item i of a goes to place k when exactly k - i items of b pass it, and the same for b.
-  function automatic items_t merge(input items_t a, input int unsigned a_count, input items_t b,
-                                   input int unsigned b_count, input int unsigned out_count);
-    items_t result;
-    result = '0;
-    for (int k = 0; k < int'(out_count); k++) begin
-      for (int i = 0; i < int'(a_count) && i <= k; i++) begin
-        int   ahead;
-        logic passed;
-        logic held;
-        ahead  = k - i;
-        passed = 1'b1;
-        held   = 1'b1;
-        if (ahead > 0 && ahead <= int'(b_count)) passed = b[ahead-1].code > a[i].code;
-        if (ahead < int'(b_count)) held = !(b[ahead].code > a[i].code);
-        if (ahead <= int'(b_count) && passed && held) result[k] |= a[i];
-      end
-      for (int j = 0; j < int'(b_count) && j <= k; j++) begin
-        int   ahead;
-        logic passed;
-        logic held;
-        ahead  = k - j;
-        passed = 1'b1;
-        held   = 1'b1;
-        if (ahead > 0 && ahead <= int'(a_count)) passed = !(b[j].code > a[ahead-1].code);
-        if (ahead < int'(a_count)) held = b[j].code > a[ahead].code;
-        if (ahead <= int'(a_count) && passed && held) result[k] |= b[j];
-      end
-    end
-    return result;
-  endfunction
-
   // pairs, then quads, ordered
+  item_t [Quads-1:0][QuadEntries-1:0] quad_items;
   quad_stage_t quad_d;
   quad_stage_t quad_q;
   logic quad_error;
@@ -94,22 +61,47 @@ module bz_best_select
   stage_ctl_t quad_ctl_q;
   logic quad_ctl_mismatch;
 
+  for (genvar g = 0; g < Quads; g++) begin : g_quad
+    item_t [1:0][1:0] pair;
+
+    for (genvar p = 0; p < 2; p++) begin : g_pair
+      item_t low;
+      item_t high;
+
+      assign low = '{channel: ChannelWidth'(2 * p), code: codes_i[QuadEntries*g+2*p]};
+      assign high = '{channel: ChannelWidth'(2 * p + 1), code: codes_i[QuadEntries*g+2*p+1]};
+
+      bz_best_merge #(
+          .LowEntries (1),
+          .HighEntries(1),
+          .OutEntries (2),
+          .CodeWidth  (CodeWidth)
+      ) u_pair_merge (
+          .low_i (low),
+          .high_i(high),
+          .list_o(pair[p])
+      );
+    end
+
+    bz_best_merge #(
+        .LowEntries (2),
+        .HighEntries(2),
+        .OutEntries (QuadEntries),
+        .CodeWidth  (CodeWidth)
+    ) u_quad_merge (
+        .low_i (pair[0]),
+        .high_i(pair[1]),
+        .list_o(quad_items[g])
+    );
+  end
+
   always_comb begin
     for (int g = 0; g < Quads; g++) begin
-      items_t [1:0] pair;
-      items_t quad;
-      for (int p = 0; p < 2; p++) begin
-        items_t low;
-        items_t high;
-        low = '0;
-        high = '0;
-        low[0] = '{channel: ChannelWidth'(2 * p), code: codes_i[QuadEntries*g+2*p]};
-        high[0] = '{channel: ChannelWidth'(2 * p + 1), code: codes_i[QuadEntries*g+2*p+1]};
-        pair[p] = merge(low, 1, high, 1, 2);
-      end
-      quad = merge(pair[0], 2, pair[1], 2, QuadEntries);
       for (int k = 0; k < QuadEntries; k++) begin
-        quad_d[g][k] = '{lane: quad[k].channel[QuadLaneWidth-1:0], code: quad[k].code};
+        quad_d[g][k] = '{
+            lane: quad_items[g][k].channel[QuadLaneWidth-1:0],
+            code: quad_items[g][k].code
+        };
       end
     end
   end
@@ -146,23 +138,46 @@ module bz_best_select
   stage_ctl_t word_ctl_q;
   logic word_ctl_mismatch;
 
+  item_t [Quads-1:0][QuadEntries-1:0] quad_lists;
+  items_t [1:0] half;
+  items_t word;
+
   always_comb begin
-    items_t [Quads-1:0] quad;
-    items_t [1:0] half;
-    items_t word;
     for (int g = 0; g < Quads; g++) begin
-      quad[g] = '0;
       for (int k = 0; k < QuadEntries; k++) begin
-        quad[g][k] = '{
+        quad_lists[g][k] = '{
             channel: ChannelWidth'(QuadEntries * g + 32'(quad_q[g][k].lane)),
             code: quad_q[g][k].code
         };
       end
     end
-    for (int h = 0; h < 2; h++) begin
-      half[h] = merge(quad[2*h], QuadEntries, quad[2*h+1], QuadEntries, BestEntries);
-    end
-    word = merge(half[0], BestEntries, half[1], BestEntries, BestEntries);
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    bz_best_merge #(
+        .LowEntries (QuadEntries),
+        .HighEntries(QuadEntries),
+        .OutEntries (BestEntries),
+        .CodeWidth  (CodeWidth)
+    ) u_half_merge (
+        .low_i (quad_lists[2*h]),
+        .high_i(quad_lists[2*h+1]),
+        .list_o(half[h])
+    );
+  end
+
+  bz_best_merge #(
+      .LowEntries (BestEntries),
+      .HighEntries(BestEntries),
+      .OutEntries (BestEntries),
+      .CodeWidth  (CodeWidth)
+  ) u_word_merge (
+      .low_i (half[0]),
+      .high_i(half[1]),
+      .list_o(word)
+  );
+
+  always_comb begin
     for (int k = 0; k < BestEntries; k++) begin
       word_d[k] = '{lane: word[k].channel[LaneWidth-1:0], code: word[k].code};
     end
@@ -216,7 +231,17 @@ module bz_best_select
     end
   end
 
-  assign list_d = merge(running, BestEntries, word_items, BestEntries, BestEntries);
+  bz_best_merge #(
+      .LowEntries (BestEntries),
+      .HighEntries(BestEntries),
+      .OutEntries (BestEntries),
+      .CodeWidth  (CodeWidth)
+  ) u_list_merge (
+      .low_i (running),
+      .high_i(word_items),
+      .list_o(list_d)
+  );
+
   assign list_ctl_d = '{
           valid: word_ctl_q.valid,
           quarter: word_ctl_q.quarter,

@@ -11,6 +11,7 @@ rtl/encoder/bz_conv.sv
 rtl/encoder/bz_dense_latent.sv
 rtl/encoder/bz_dense.sv
 rtl/encoder/bz_scorer.sv
+rtl/encoder/bz_best_merge.sv
 rtl/encoder/bz_best_select.sv
 rtl/encoder/bz_best_choice.sv
 rtl/encoder/bz_encoder.sv
