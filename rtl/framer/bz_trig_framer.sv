@@ -412,11 +412,18 @@ module bz_trig_framer
   logic assert_rst_n;
   bz_trig_format_t assert_frame_format;
   bz_trig_format_t assert_link_format;
+  bz_trig_format_t assert_register_format;
 
   bz_rst_vote u_assert_rst (
       .rst_ni,
       .rst_no(assert_rst_n)
   );
+
+  assign assert_register_format = '{
+          payload: cfg_i.trig_payload,
+          link_half: cfg_i.shape.link_half,
+          latent_bits: cfg_i.shape.latent_bits
+      };
 
   // format of the frame in the word registers and of the word on the link
   always_ff @(posedge clk_i) begin
@@ -477,10 +484,15 @@ module bz_trig_framer
   assert property (@(posedge clk_i) disable iff (!assert_rst_n)
       format_q.latent_bits <= LatentBitsMaxCode);
 
-  // SHAPE takes a write only while run is low, and the copy follows it a cycle later
+  // SHAPE and TRIG_PAYLOAD take writes only while run is low, and the copy follows them a
+  // cycle later. A grid recovery resets the copy in the run state. The copy then holds its
+  // reset value in the first cycle after the reset and takes the register's format at the
+  // end of that cycle, so that reload is the one change allowed while run is high.
   a_format_in_configuration :
   assert property (@(posedge clk_i) disable iff (!assert_rst_n)
-      format_q != $past(format_q) |-> !$past(cfg_i.run, 2));
+      format_q != $past(format_q) |-> !$past(cfg_i.run, 2) ||
+      (!$past(assert_rst_n, 2) && $past(assert_rst_n) && $past(format_q) == TrigFormatReset &&
+      format_q == $past(assert_register_format)));
 
   // latent field of a data frame
   a_best_full_unchanged :
