@@ -23,8 +23,8 @@ Module                 Contents
 ``bz_decoder``         ``bz_dec_dense``, ``bz_dec_tconv``, ``bz_dec_act_delay`` and
                        ``bz_dec_error``, see `Decoder`_
 ``bz_best_choice``     best-choice list: energy codes, ``bz_best_select`` (word order and
-                       merge into the slot's list) and the hold chain, see
-                       `Best-choice unit`_
+                       merge into the slot's list, each merge a ``bz_best_merge``) and the
+                       hold chain, see `Best-choice unit`_
 ``bz_param_bank``      working parameter words with parity, placed inside each consumer
 ``bz_weight_store``    golden SRAM, sweep, priority queue, marks, load and readback, in
                        two instances: ``u_store`` for the encoder's words and
@@ -553,6 +553,24 @@ rank of each entry is found with code compares alone, and a merge takes one comp
 level and one select. Word 0 restarts the running list, and so does a word that follows
 a cycle without one.
 
+Each merge is an instance of ``bz_best_merge``, a combinational module with the
+parameters ``LowEntries``, ``HighEntries``, ``OutEntries`` and ``CodeWidth``. It takes
+two lists of {channel, code} entries in key order on ``low_i`` and ``high_i`` and gives
+the ``OutEntries`` highest keys of both on ``list_o``, in key order. Entries of code 0
+come last in each list and may carry any channel, so the running list can restart as
+six zero entries of channel 0. Only the channels of entries above code 0 need to lie in
+``high_i`` above those in ``low_i``.
+
+====================================  ==========  ===========  ==========
+Instance in ``u_select``              LowEntries  HighEntries  OutEntries
+====================================  ==========  ===========  ==========
+``g_quad[g].g_pair[p].u_pair_merge``  1           1            2
+``g_quad[g].u_quad_merge``            2           2            4
+``g_half[h].u_half_merge``            4           4            6
+``u_word_merge``                      6           6            6
+``u_list_merge``                      6           6            6
+====================================  ==========  ===========  ==========
+
 =========  ====================================  ===========================================
 Cycle      Register                              Contents
 =========  ====================================  ===========================================
@@ -571,9 +589,36 @@ c_q + 6    ``u_select.u_list_reg``,              the running list after word q, 
 The table gives the cycles in which each register holds the data. The three hold
 entries form a chain that moves with every final list. The list of slot s enters
 ``g_hold[0]`` at the end of cycle 6 and moves on at the end of cycles 10 and 14, when slots
-s+1 and s+2 have their lists, so it is in ``g_hold[2]`` at its take. The chain relies
-on capture's word in every cycle after lock. A take for a slot whose words came before
-lock, or were cut off by a loss of lock, reads an older slot's list.
+s+1 and s+2 have their lists, so it is in ``g_hold[2]`` at its take.
+
+The chain moves with the final lists and not with the slots, so a take returns its own
+slot's list only while every slot gives exactly one final list. This holds from lock to
+the next reset. Capture marks a word valid in every cycle after lock, whatever
+``fe_valid_i`` does, with the word index taken from the slot phase, and the take is
+decoded from the encoder's copy of the same phase, which steps by one in every cycle
+after lock. Every slot therefore gives words 0 to 3 in turn and one final list in its
+cycle 6. The events that could break the rule leave it intact:
+
+- A hard reset or a grid recovery resets the timing unit's lock and the whole encoder
+  from one reset line, so a slot in flight loses its words and its take together. Every
+  stage valid bit and ``u_hold_ctl`` are reset, and the hold entries' data, which is
+  not reset, is marked empty. After the relock the first final list is that of slot 0.
+  The takes before slot 0's take belong to no slot, find ``g_hold[2]`` empty and give
+  no frame.
+- The store, readout and I2C recoveries reset neither the grid nor the encoder.
+- The unit runs in both payloads, so a change of TRIG_PAYLOAD changes only the field
+  that the encoder takes in cycle 18.
+- Capture and this unit do not read SHAPE, whose fields include LINK_HALF and
+  LATENT_BITS. DEAD_MASK sets the codes of masked lanes to 0 and keeps the word, and the
+  configuration state only marks frames suspect.
+- A link reset acts on the framer alone.
+
+Two upset copies of the slot phase or of one of the unit's control registers, which
+the fault model excludes, can give a slot no final list or two. Up to three takes then
+return another slot's list, and the chain is right again once three slots in a row have
+given one final list each. ``a_take_slot`` checks the chain at every take whose three
+final lists before it came 12, 8 and 4 cycles earlier, with all three reset lines of the
+unit high in the cycle of the take.
 
 Every datapath register is a ``bz_par_reg`` with one parity bit per 32 bits. The valid
 bit and word index of each stage are a ``bz_tmr_reg`` (``u_code_ctl``, ``u_quad_ctl``,

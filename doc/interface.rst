@@ -723,6 +723,12 @@ frame is marked suspect in the best-choice payload for every cause that marks it
 the latents, and also when a register of the best-choice unit that holds the slot's
 data fails parity (`Frame flags`_).
 
+The list in a data frame is always that of the frame's own slot. This holds for the
+first data frames after a hard reset or a grid recovery, because the frames in flight
+at the reset are lost together with their lists (`Grid recovery`_), and across changes
+of TRIG_PAYLOAD, SHAPE and DEAD_MASK, because a list is formed in every slot after lock
+whatever the settings.
+
 TRIG_PAYLOAD is a setting, written only in the configuration state, so every frame
 in flight while it changes is suspect. The encoder selects the payload with its own
 copy of TRIG_PAYLOAD in cycle 18 of the slot, and the framer takes it from its own

@@ -268,7 +268,7 @@ on the watchdog revision's, which this revision changes only as described here.
 | watchdog unit and proofs | 18 scenarios of every monitor at reduced bounds against the bench's own model, seeds 1 to 5; a proof (PDR, not bounded) at reduced bounds that each monitor trips exactly when its condition has held for its bound, that each recovery line is low for exactly four cycles and that each store restores until the rounds owed are paid; the accept path proved with the event number, the records owed and the lost queue | every check passes, every proof complete | `make unit-watchdog`, `make formal-watchdog`, `make formal-accept` |
 | best-choice payload at the top level | latency 32 and no frame lost over 2,000 slots on the full and 2,000 on the half link with 14,188 frames equal to the model; five runs changing between the latents and the list on both links with all 2,525 frames in flight suspect and 300 clean frames of each run equal to the model; run-state writes of TRIG_PAYLOAD refused (REFUSED_WRITES +1 each, REFUSED, value kept); 144 flips of the TRIG_PAYLOAD copies (register file, encoder, framer) with TMR_CORRECTED +144 and no output changed; 14 parity flips in the unit's 7 registers flag exactly their 14 slots with PARITY_HITS 14 and EXCLUDED 14 in the list payload and nothing in the latent payload; anomaly bits, energy sums, flags, records (2,153 words) and the histogram words read equal in both payloads over 700 slots; every test with SEFI_RECOVERIES and I2C_TIMEOUTS at 0 | as specified | `make top-best_latency`, `make top-best_change`, `make top-best_refused`, `make top-best_copy_upset`, `make top-best_parity_upset`, `make top-best_compare` |
 | best-choice vectors | 96 frames of the full-link set and 96 of the half-link set, with a dead-channel mask, zero suppression, channels at 65,535, frames with fewer than N channels above 0 and eight channels in one code bin (review finding B1), every trigger word equal to NumPy | every word equal | `make top-best_vectors` |
-| best-choice unit and proof | 2,464 lists at full rate against the bench's own reference (every case of the plan, every exponent), 84 parity flips each flagging exactly its slot and 77 copy flips changing no list, seeds 1 to 8; the selection and merge proved complete by k-induction at a 1-bit code (depth 5, 20 s), see `doc/known_issues.rst` | every check passes | `make unit-best`, `make formal-best` |
+| best-choice unit and proof | 2,464 lists at full rate against the bench's own reference (every case of the plan, every exponent), 84 parity flips each flagging exactly its slot and 77 copy flips changing no list, seeds 1 to 8; the selection and merge proved complete by k-induction at a 1-bit code (depth 5, 23 s), see `doc/known_issues.rst`; the merge alone proved at the full 10-bit code for each of its four list lengths, 1 and 1, 2 and 2, 4 and 4, and 6 and 6 entries (combinational, 22 s) | every check passes | `make unit-best`, `make formal-best`, `make formal-best_merge` |
 | line and branch coverage of the RTL | 98.4% of Verilator's points (1,108 of 1,126) over every unit test and every top-level test of the coverage build (all top-level tests but the ten of `dv/top/tests_plain.list`), 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
 | cover points of the test plan | 463 of 468 hit, none of the 458 points named in `doc/test_plan.rst` missing from the data, the 31 best-choice points among them; the 5 points of the I2C watchdog tests, which run from the build without coverage, listed in `dv/coverage_outside.txt` and not counted | every point hit | `make ci` (coverage-report) |
 | mutants killed | 88 of 89 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; M86 left the table with its line; of the rows M92 to M101 over the best-choice unit, the encoder's select and the framer's packing (five control and four datapath rows, M99 removed because it does not build) all nine killed, and M102 in place of M86 killed | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
@@ -296,5 +296,5 @@ on the watchdog revision's, which this revision changes only as described here.
 
 The proofs of `make formal` are complete (k-induction or PDR), not bounded: one
 upset copy never changes a voted output, the accept path neither loses nor
-duplicates an entry and keeps order with drops, and the scrub round bound of both
-stores.
+duplicates an entry and keeps order with drops, the scrub round bound of both
+stores, and the best-choice merge at the full code.
