@@ -6,7 +6,9 @@ module tb_top;
 
   `include "bz_paths.svh"
 
-  logic clk;
+  // The clock starts low at its declaration. A random start value of 1 set low by the clock
+  // process would make a falling edge at time 0, before the power-on reset.
+  logic clk = 1'b0;
   bz_tb_if vif (.clk(clk));
   bz_env env;
   // Each test sets its planned length in cycles. A test still running at one and a half
@@ -18,7 +20,6 @@ module tb_top;
 
   // 64 MHz, the half periods alternate to keep 15.625 ns exact
   initial begin
-    clk = 1'b0;
     forever begin
       #7812ps clk = 1'b1;
       #7813ps clk = 1'b0;

@@ -247,6 +247,8 @@ task automatic test_wd_readback();
   logic [15:0] words[$];
   longint start;
   longint offered;
+  int scope_counts[NumScopes];
+  int trip_counts[NumMonitors];
   planned_cycles = 130_000;
   rng = new(seed + 7600);
   env.ro_rx.ready_percent = 100;
@@ -279,6 +281,9 @@ task automatic test_wd_readback();
   env.reg_check(RegParamStatus, 1);
 
   if (wr_lost != 2) env.error($sformatf("%0d readbacks lost, 2 planned", wr_lost));
+  scope_counts = '{3, 2, 0, 0, 0};
+  trip_counts = '{3, 0, 2, 0, 0};
+  wt_expect_recoveries_seen("readback", scope_counts, trip_counts);
   wt_expect_counts("readback", 5, 0, 5'b00101);
   expect_recoveries(5, 0);
   env.wait_until(env.cycle_of(env.slot_number + 80, 3));
