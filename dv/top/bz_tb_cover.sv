@@ -681,4 +681,22 @@ module bz_tb_cover
   cov_best_exponent10 :
   cover property (@(posedge clk) disable iff (!rst_n) best_exponents[10]);
 
+  // a grid recovery in the run state with the list on the half link, and a clean list
+  // frame on the half link after it
+  logic grid_recovered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) grid_recovered <= 1'b0;
+    else if (recovery_start[ScopeGrid]) grid_recovered <= 1'b1;
+  end
+
+  cov_wd_grid_recovery_half_best :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      recovery_start[ScopeGrid] && run_state && cfg_voted.shape.link_half &&
+      cfg_voted.trig_payload);
+
+  cov_best_half_link_after_grid_recovery :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grid_recovered && best_frame && cfg_voted.shape.link_half);
+
 endmodule

@@ -886,6 +886,7 @@ module tb_top;
   `include "tests/test_best_parity_upset.svh"
   `include "tests/test_best_compare.svh"
   `include "tests/test_best_vectors.svh"
+  `include "tests/test_wd_grid_format.svh"
 
   // Each test runs in a process of its own, so that the simulator compiles every test as a
   // coroutine of its own and not all of them as one.
@@ -982,6 +983,7 @@ module tb_top;
   `BZ_TEST("best_parity_upset", test_best_parity_upset())
   `BZ_TEST("best_compare", test_best_compare())
   `BZ_TEST("best_vectors", test_best_vectors())
+  `BZ_TEST("wd_grid_format", test_wd_grid_format())
   `include "bz_wd_tests.svh"
 `undef BZ_TEST
 
