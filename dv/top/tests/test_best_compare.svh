@@ -1,17 +1,45 @@
 localparam int BestCompareSlots = 700;
+// a score shift that spreads the frames over the bins
+localparam int BestCompareShift = 14;
 
 logic [127:0] bcmp_words[2][longint];
 logic [31:0] bcmp_records[2][$];
 logic [31:0] bcmp_hist[2][HistWords];
-bit bcmp_read[2][HistWords];
+logic [7:0] bcmp_seq[2];
+bit bcmp_kept[2];
+
+// The frozen bank as a host reads it: HIST_SEQ and the 33 words in one transfer, then the
+// latched values and HIST_SEQ again. Every word is checked against the model and kept for
+// the other run.
+task automatic bcmp_read_bank(input bit best);
+  logic [7:0] data[$];
+  longint first;
+  longint last;
+  bz_hist_period period;
+  int wrong;
+  env.chain.hist.settle();
+  env.reg_read(RegHistSeq, 1 + 4 * HistWords, data);
+  env.read_window(0, first, last);
+  env.hist_read_tail(data[0], first, last, period);
+  bcmp_seq[best] = data[0];
+  bcmp_kept[best] = period != null;
+  if (period == null) begin
+    env.error($sformatf("histogram read with TRIG_PAYLOAD %0d not kept", best));
+    return;
+  end
+  wrong = env.hist_values_wrong;
+  for (int w = 0; w < HistWords; w++) begin
+    bcmp_hist[best][w] = {data[4*w+4], data[4*w+3], data[4*w+2], data[4*w+1]};
+    env.hist_check_word(period, w, bcmp_hist[best][w]);
+  end
+  if (env.hist_values_wrong == wrong) env.coverage.hist_period(period);
+endtask
 
 // One run of the same seeded frames and commands after a hard reset, in one payload. The
 // front end is drawn afresh just before the lock, so that both runs see the same frames in
 // the same slots, and the accepts and the snapshot are placed by slot number.
 task automatic bcmp_pass(input bit best);
   bz_rng commands;
-  bz_hist_period period;
-  bit wanted[HistWords];
   int accepts;
   int snapshot_slot;
   commands = new(seed + 6510);
@@ -21,6 +49,7 @@ task automatic bcmp_pass(input bit best);
   prepare_both();
   env.write_settings(64);
   env.write_anomaly_mode({2'(ModeEither), 2'(ModeBoth)});
+  env.hist_write_setup(hist_setup_byte(HistSourceScore, BestCompareShift, 1'b1));
   bc_write_payload(best);
   env.enter_run();
   env.digitizer = new(seed + 6500);
@@ -42,23 +71,7 @@ task automatic bcmp_pass(input bit best);
   env.command(snapshot_slot, FcSnapshot, 0);
   env.wait_until(env.cycle_of(snapshot_slot + 12, 3));
 
-  // Words of the frozen bank against the model, each kept for the other run: EXCLUDED, the
-  // bins that count in this run or in the run before, and two bins either side of them.
-  // A whole bank takes 133 bytes over I2C, most of them bins that both runs leave at 0.
-  env.chain.hist.settle();
-  period = env.chain.hist.frozen();
-  foreach (wanted[w]) wanted[w] = w == HistExcluded || (best && bcmp_read[0][w]);
-  for (int w = 0; w < HistBins; w++) begin
-    if (period.counts[w] != 0) begin
-      for (int near = w - 2; near <= w + 2; near++)
-        if (near >= 0 && near < HistBins) wanted[near] = 1'b1;
-    end
-  end
-  foreach (wanted[w]) begin
-    if (!wanted[w]) continue;
-    env.hist_read_word(w, bcmp_hist[best][w]);
-    bcmp_read[best][w] = 1'b1;
-  end
+  bcmp_read_bank(best);
   env.wait_until(env.cycle_of(BestCompareSlots + 20, 0));
   env.drain(20_000);
   env.wait_cycles(100);
@@ -77,7 +90,10 @@ task automatic test_best_compare();
   int wrong;
   int lists_before;
   int words;
-  planned_cycles = 100_000;
+  int counted;
+  int bins_used;
+  // each run reads the whole bank, about 77,000 cycles at 1 Mbit/s
+  planned_cycles = 240_000;
   env.ro_rx.ready_percent = 100;
 
   bcmp_pass(1'b0);
@@ -122,20 +138,33 @@ task automatic test_best_compare();
     env.error($sformatf("latent fields differ in only %0d of %0d slots, the payload did not change",
                         fields_apart, compared));
 
-  // the histogram and the records equal
+  // HIST_SEQ after the swaps of the setting at slot 0 and of the snapshot, every word of the
+  // frozen bank, and the records equal
+  if (bcmp_seq[0] != 8'd2 || bcmp_seq[1] != 8'd2)
+    env.error($sformatf("HIST_SEQ reads %0d with the latents and %0d with the list, 2 expected",
+                        bcmp_seq[0], bcmp_seq[1]));
   words = 0;
+  counted = 0;
+  bins_used = 0;
   for (int w = 0; w < HistWords; w++) begin
-    if (bcmp_read[0][w] != bcmp_read[1][w]) begin
-      env.error($sformatf("histogram word %0d counts in one payload only", w));
+    if (bcmp_hist[0][w] !== bcmp_hist[1][w]) begin
+      env.error($sformatf("histogram word %0d reads %h with the latents and %h with the list", w,
+                          bcmp_hist[0][w], bcmp_hist[1][w]));
       continue;
     end
-    if (!bcmp_read[0][w]) continue;
     words++;
-    if (bcmp_hist[0][w] !== bcmp_hist[1][w])
-      env.error($sformatf("histogram word %0d reads %0d with the latents and %0d with the list", w,
-                          bcmp_hist[0][w], bcmp_hist[1][w]));
+    counted += int'(bcmp_hist[0][w][HistCountWidth-1:0]);
+    if (w != HistExcluded && bcmp_hist[0][w] != 0) bins_used++;
   end
-  if (words < 3) env.error($sformatf("only %0d histogram words read in both runs", words));
+
+  if (bins_used < 8)
+    env.error($sformatf("only %0d bins count in the frozen bank, the shift does not spread the scores",
+                        bins_used));
+
+  // the snapshot's swap freezes the frames of slots 0 to s - 8
+  if (counted != BestCompareSlots - 20 - 7)
+    env.error($sformatf("the frozen bank counts %0d frames, slots 0 to %0d carried one", counted,
+                        BestCompareSlots - 20 - 8));
   if (bcmp_records[0].size() != bcmp_records[1].size() || bcmp_records[0].size() < 200) begin
     env.error($sformatf("%0d record words with the latents, %0d with the list",
                         bcmp_records[0].size(), bcmp_records[1].size()));
@@ -148,7 +177,8 @@ task automatic test_best_compare();
       end
     end
   end
-  $display("best_compare: %0d slots equal but for the latent field (%0d fields apart, %0d suspect), %0d histogram words and %0d record words equal",
-           compared - wrong, fields_apart, suspect, words, bcmp_records[0].size());
+  $display("best_compare: %0d slots equal but for the latent field (%0d fields apart, %0d suspect), HIST_SEQ %0d, %0d histogram words (%0d bins used, %0d frames counted) and %0d record words equal",
+           compared - wrong, fields_apart, suspect, bcmp_seq[0], words, bins_used, counted,
+           bcmp_records[0].size());
   pass_or_fail(2 * BestCompareSlots, 40);
 endtask
