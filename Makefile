@@ -9,10 +9,11 @@ TOP_FILES := rtl/bz_top.f
 
 # unit tests run briefly, so their C++ is compiled without optimization to build fast
 UNIT_CFLAGS ?= -O0
-# unit tests compile one C++ group per job, mutants more groups than cores, so that each
-# mutant recompiles only the groups its change touches and takes the rest from the cache
+# unit tests compile one C++ group per job, and in make ci one group, which takes the least
+# processor time; a mutant changes the code of most groups, so the cache serves it little
+# beyond the runtime objects, and it compiles one group too
 UNIT_GROUPS ?= $(JOBS)
-MUTANT_GROUPS ?= 8
+MUTANT_GROUPS ?= 1
 # Unit testbenches inline their reference models into loops, which Verilator would unroll
 # into up to ten times the C++ (192 MB for the convolution bench). Loops past this many
 # statements stay loops, which changes no result and leaves nearly every design loop unrolled.
@@ -21,9 +22,10 @@ UNIT_VFLAGS ?= --unroll-stmts 10000
 # take longer at -O1 than the rest of the model, and runs once, so it is built without
 # optimization
 TOP_OPT ?= OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
-# the top's C++ is compiled in many small groups rather than one per core, so that no
-# single group keeps the build waiting after the others are done
-TOP_GROUPS ?= 48
+# the top's C++ is compiled in twice as many groups as the CI build has jobs, so that no
+# single group keeps the build waiting; every group parses the 8 MB class header of the
+# testbench again, in about 4 s, so more groups cost processor time
+TOP_GROUPS ?= 12
 VERILATOR_SIM := $(VERILATOR) --binary --timing --assert \
 	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 SIM_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED) +CASES=$(abspath dv/tests/cases)
@@ -38,10 +40,11 @@ endif
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests.list 2>/dev/null)
-# tests that hold the block idle for millions of cycles, run from a build without coverage
+# tests that make ci runs from the build without coverage, and tests that it leaves out
 PLAIN_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests_plain.list 2>/dev/null)
+LONG_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests_long.list 2>/dev/null)
 
-.PHONY: all lint test elab ci accuracy mutants synth gate pnr coverage coverage-report formal formal-% gate-rtl unit-% top-build top-plain-build plain-% top-% campaign-long seeds seed-% mutant-% mutants-count clean
+.PHONY: all lint test elab ci accuracy accuracy-plain mutants synth gate pnr coverage coverage-report formal formal-% gate-rtl unit-% top-build top-plain-build top-long plain-% top-% campaign-long seeds seed-% mutant-% mutants-count clean
 
 all: lint test elab
 
@@ -84,8 +87,10 @@ top-build:
 # the same testbench without coverage, in its own folder
 PLAIN_BUILD = $(BUILD)/plain
 
+PLAIN_TOP_JOBS ?= $(JOBS)
+
 top-plain-build:
-	$(MAKE) --no-print-directory BUILD=$(PLAIN_BUILD) COVERAGE=0 TOP_JOBS=$(JOBS) top-build
+	$(MAKE) --no-print-directory BUILD=$(PLAIN_BUILD) COVERAGE=0 TOP_JOBS=$(PLAIN_TOP_JOBS) top-build
 
 plain-%:
 	$(MAKE) --no-print-directory BUILD=$(PLAIN_BUILD) COVERAGE=0 top-$*
@@ -112,8 +117,10 @@ CAMPAIGN_MASK_SEEDS ?= 102 104
 CAMPAIGN_MASK ?= 910420881D08428B
 # these seeds run on the half link, with the widest latents that fit its 32-bit field
 # (2 bits for 16 latents, 4 bits for the eight latents of CAMPAIGN_SHAPE)
-CAMPAIGN_HALF_SEEDS ?= 101 103
-# these seeds send the best-choice list in place of the latents
+CAMPAIGN_HALF_SEEDS ?= 101 104
+# these seeds send the best-choice list in place of the latents, so that 101 runs the
+# latents on the half link, 102 the list on the full link, 103 the latents on the full
+# link and 104 the list on the half link
 CAMPAIGN_BEST_SEEDS ?= 102 104
 
 top-campaign:
@@ -151,7 +158,8 @@ campaign-long:
 
 # every top-level test on more seeds, each seed in its own folder under $(BUILD)/seeds
 SEEDS ?= 2 3 4 5 6
-SEED_RUNS := $(foreach seed,$(SEEDS),$(TOP_TESTS:%=seed-$(seed)-%) $(PLAIN_TESTS:%=seed-$(seed)-%))
+SEED_RUNS := $(foreach seed,$(SEEDS),$(TOP_TESTS:%=seed-$(seed)-%) $(PLAIN_TESTS:%=seed-$(seed)-%) \
+	$(LONG_TESTS:%=seed-$(seed)-%))
 
 seeds: top-build
 	BUILD=$(BUILD) LOGS=$(BUILD)/seeds/logs CORES=$(PARALLEL) scripts/run_tests.sh $(SEED_RUNS:%=%@1)
@@ -169,7 +177,7 @@ PARALLEL ?= 4
 CORES ?= $(shell nproc)
 BUILD_TARGETS := $(if $(TOP_TESTS),top-build) $(UNIT_TESTS:%=unit-%)
 TEST_TARGETS := $(BUILD_TARGETS) $(PLAIN_TESTS:%=top-%:top-build@1) $(TOP_TESTS:%=top-%:top-build@1) \
-	accuracy:top-build@1
+	$(LONG_TESTS:%=top-%:top-build@1) accuracy:top-build@1
 
 test:
 	BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) CORES=$(CORES) scripts/run_tests.sh $(TEST_TARGETS)
@@ -179,6 +187,15 @@ accuracy:
 	python3 scripts/onnx_accuracy.py generate --dir $(BUILD)/top
 	$(MAKE) --no-print-directory top-accuracy
 	python3 scripts/onnx_accuracy.py check --dir $(BUILD)/top
+
+# the same from the build without coverage, after make top-plain-build
+accuracy-plain:
+	$(MAKE) --no-print-directory BUILD=$(PLAIN_BUILD) COVERAGE=0 accuracy
+
+# the tests of dv/top/tests_long.list, from the build without coverage
+top-long:
+	BUILD=$(BUILD) LOGS=$(PLAIN_BUILD)/long/logs CORES=$(CORES) scripts/run_tests.sh top-plain-build@$(JOBS) \
+		$(LONG_TESTS:%=plain-%:top-plain-build@1)
 
 # synthesis mapped for delay, the triplication check and pre-placement timing;
 # SYNTH_TOP=<unit> times one unit alone
@@ -286,8 +303,8 @@ formal-%:
 # everything the per-landing check runs, with one closing count
 MUTANT_IDS := $(shell tail -n +2 dv/mutants/table.tsv | cut -f1)
 
-# the first row of each unit fills the compiler cache that its other rows then use, and rows
-# build on one core each because most of their time is the single-threaded test run
+# the first row of each unit fills the compiler cache with the runtime objects that its other
+# rows then use, and every row builds on one core
 MUTANT_FIRST := $(shell awk -F'\t' 'NR > 1 && !($$7 in first) { first[$$7] = $$1; print "mutant-" $$1 "@1" }' \
 	dv/mutants/table.tsv)
 MUTANT_REST := $(shell awk -F'\t' 'NR > 1 { if ($$7 in first) print "mutant-" $$1 ":mutant-" first[$$7] "@1"; \
@@ -301,23 +318,24 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 after = $(subst $(space),$(comma),$(strip $(1)))
-COVERAGE_RUNS := $(if $(TOP_TESTS),top-build) $(TOP_TESTS:%=top-%) accuracy $(UNIT_TESTS:%=unit-%)
+COVERAGE_RUNS := $(if $(TOP_TESTS),top-build) $(TOP_TESTS:%=top-%) $(UNIT_TESTS:%=unit-%)
 CI_TOP_JOBS ?= 6
 # the top-level build keeps its cores busy only while compiling, so it holds fewer slots
 # than its compiler jobs and the unit tests and mutants fill the rest during verilation
 CI_TOP_SLOTS ?= 4
 CI_TARGETS := $(if $(TOP_TESTS),top-build@$(CI_TOP_SLOTS)) $(if $(PLAIN_TESTS),top-plain-build@2) \
 	$(FORMAL_PROOFS:%=formal-%@1) $(UNIT_TESTS:%=unit-%@1) $(MUTANT_FIRST) \
-	$(PLAIN_TESTS:%=plain-%:top-plain-build@1) $(TOP_TESTS:%=top-%:top-build@1) accuracy:top-build@1 $(MUTANT_REST) lint@1 elab@1 \
+	$(PLAIN_TESTS:%=plain-%:top-plain-build@1) $(TOP_TESTS:%=top-%:top-build@1) accuracy-plain:top-plain-build@1 \
+	$(MUTANT_REST) lint@1 elab@1 \
 	coverage-report:$(call after,$(COVERAGE_RUNS))@1 mutants-count:$(call after,$(MUTANT_IDS:%=mutant-%))@1
 
-# every build goes through one compiler cache, which starts empty, so the unit tests share
-# the verilator runtime objects and the mutants of a unit share its unchanged files
+# every build goes through one compiler cache, which starts empty, so the unit tests and
+# mutants share the verilator runtime objects
 ci:
 	@rm -rf $(BUILD)/coverage $(BUILD)/mutants $(BUILD)/ccache
 	OBJCACHE=$(if $(shell command -v ccache),ccache) CCACHE_DIR=$(abspath $(BUILD))/ccache CCACHE_BASEDIR=$(CURDIR) \
-		MUTANT_BUILD_JOBS=1 BUILD=$(BUILD) SEED=$(SEED) COVERAGE=1 JOBS=$(JOBS) TOP_JOBS=$(CI_TOP_JOBS) CORES=$(CORES) \
-		scripts/run_tests.sh $(CI_TARGETS)
+		MUTANT_BUILD_JOBS=1 UNIT_GROUPS=1 BUILD=$(BUILD) SEED=$(SEED) COVERAGE=1 JOBS=$(JOBS) TOP_JOBS=$(CI_TOP_JOBS) \
+		PLAIN_TOP_JOBS=$(CI_TOP_JOBS) CORES=$(CORES) scripts/run_tests.sh $(CI_TARGETS)
 
 clean:
 	rm -rf $(BUILD)
