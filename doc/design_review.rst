@@ -566,3 +566,72 @@ one line of the watchdog.
      - Each test sets its planned length, no shorter than its run on seed 1, and the
        testbench fails a test at 1.5 times that length.
      - every top-level test, ``top-sustained``
+
+Findings of the best-choice revision review
+-------------------------------------------
+
+The best-choice revision was reviewed against its proofs, its seeds, its assertions
+and the campaign's seeds. The unit itself was sound. The findings changed a proof, an
+assertion, the testbench clock, two tests and the campaign's seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - BR1
+     - The selection proof runs at a 1-bit code, where the key orders by channel
+       alone, so a merge that misorders two codes of 10 bits would still be proved.
+     - medium
+     - The merge moved into ``bz_best_merge``, instantiated unchanged in behaviour at
+       each of the five merges of ``bz_best_select``. A combinational proof at the full
+       10-bit code checks each of its four list lengths against a rank count of the
+       union: the output is the highest keys of both lists in key order, with no
+       entry more often than in the union. The sequential proof stays at 1 bit.
+     - ``formal-best_merge``, ``formal-best``, ``unit-best``
+   * - BR2
+     - ``top-wd_readback`` on seed 2 counts one I2C time-out event. The testbench
+       clock had no start value, so on some seeds it started at 1 and fell at time 0,
+       before the power-on reset, and the watchdog tests' event sampler read the
+       watchdog's state before any reset.
+     - low
+     - No design change. The clock starts low at its declaration. The test also checks
+       the recoveries of each scope and the monitor trips against its plan.
+     - ``top-wd_readback`` on seeds 1 to 6
+   * - BR3
+     - A grid recovery in the run state reloads the framer's format copy from the
+       register file. With the half link or the best-choice payload the copy changes
+       while run is high, and ``a_format_in_configuration`` fires although the design
+       is right.
+     - low
+     - The assertion allows exactly one change in the run state: the copy leaves its
+       reset value for the register's format in the cycle after the framer's reset
+       ends.
+     - ``top-wd_grid_format``
+   * - BR4
+     - The held lists move with the final lists, not with the slots. A slot that gave
+       no final list, or two, would shift every later take onto another slot's list.
+     - low
+     - No design change. The specification states that a frame always carries its own
+       slot's list, and the design document lists each event that could break the
+       rule (hard reset, grid recovery, other recoveries, changes of TRIG_PAYLOAD,
+       SHAPE and DEAD_MASK, link reset) with the reason it does not.
+       ``a_take_slot`` stays enabled across a grid recovery.
+     - ``top-wd_grid_format``, ``unit-best``
+   * - BR5
+     - ``top-best_compare`` read only part of the histogram, so a bin counted
+       differently in the two payloads could pass.
+     - low
+     - The test compares every bin, EXCLUDED and HIST_SEQ of the frozen bank in both
+       payloads.
+     - ``top-best_compare``
+   * - BR6
+     - No ``make campaign-long`` seed ran the latents on the full link.
+     - low
+     - The seeds run the latents on the half link (101), the list on the full link
+       (102), the latents on the full link (103) and the list on the half link (104).
+     - ``make campaign-long``

@@ -44,22 +44,22 @@ Targets and sign-off
        revision has no slew or capacitance violation, but drivers remain over the
        platform's fanout limit of 8: 2 in the latency buffer, 55 in the best-choice unit, 1 in the capture lane, 33
        in the mask stage, 64 in the convolution's filter unit, 127 in the dense latent,
-       43 in the framer, 163 in the histogram, 20 in the watchdog,
+       42 in the framer, 163 in the histogram, 20 in the watchdog,
        105 in the scorer, 45 in the transposed-convolution filter, 183 in the
        activation delay, 37 in the error stage and 287 in the decoder's dense group.
        The worst hold slack at the fast corner is positive everywhere but at or below
-       the flow's 0.2 ns repair margin in several blocks, +0.194 ns in the best-choice
-       unit (repaired to 0.2 ns; its block now repairs to 0.3 ns, and that layout was
-       not finished on this revision), +0.15 ns in the capture lane, +0.196 ns in the dense latent and +0.199 ns
-       in the histogram. The framer has +0.206 ns and the watchdog, repaired to 0.3 ns,
+       the flow's 0.2 ns repair margin in several blocks, +0.226 ns in the best-choice
+       unit (repaired to 0.3 ns, below that margin; an earlier layout repaired to 0.2 ns
+       left +0.194 ns), +0.15 ns in the capture lane, +0.196 ns in the dense latent and +0.199 ns
+       in the histogram. The framer has +0.192 ns on this revision (+0.206 ns on the watchdog revision) and the watchdog, repaired to 0.3 ns,
        +0.283 ns. The error stage, the scorer, the activation delay, the convolution's
        filter unit, the dense latent and the transposed-convolution filter were laid out
        on the layer-shape RTL, which this revision does not change in those units. The
        capture lane, the mask stage and the histogram were laid out on earlier
-       revisions, the framer and the watchdog on the watchdog revision, and the latency
+       revisions, the watchdog on the watchdog revision, the framer and the latency
        buffer (hold +0.28 ns) and the best-choice unit on this one. The best-choice
-       layout ran on the unit's RTL before a rewrite of its merge function that keeps
-       the logic and changes only its text.
+       layout ran on the unit's RTL before its merge moved into ``bz_best_merge``,
+       which a Yosys equivalence check of the two selects found equal in every signal.
    * - Gate-level test without delays and on the trigger link only
      - ``make gate`` simulates the netlist of ``make synth`` in Icarus from X without
        the cell delays (``-gno-specify``), so it shows function and a known state
@@ -67,65 +67,65 @@ Targets and sign-off
        rather than loaded over I2C, only the settings of the case set and CTRL are
        written and STATUS is read over I2C, and the readout link, fast commands,
        upsets, the histogram's registers and the watchdog's recoveries are not
-       exercised at gate level. On this revision's netlist the reset check passed and
-       a run of 24 frames of the full-link best-choice set (``+FORMAT_SET=best_full``) was started and had not ended. The plain set of 200 frames has not run since the decoder
-       revision, and one half-link set of 40 frames ran on the histogram revision's
-       netlist. Two Icarus builds of the netlist at once ran out of the machine's
-       memory, so they must run one at a time.
+       exercised at gate level. On the netlist of this revision's ``make synth``, made
+       before the best-choice merge moved into its own module, the reset check passed
+       in 231 s of Icarus. The plain set of 200 frames and the half-link set
+       ``half_w2k16`` were started side by side and stopped before their end, after the
+       register writes, at cycles 9,000 and 11,000, so no frame of this revision's
+       netlist has been compared. The plain set last passed on the decoder revision and
+       a half-link set of 40 frames on the histogram revision.
    * - Top-level tests on seeds 2 to 6 not run on this revision
-     - ``make seeds SEEDS="2 3 4 5 6"`` was not run whole on this revision. The nine
-       top-level tests that this revision adds (``best_latency``, ``best_change``,
-       ``best_refused``, ``best_copy_upset``, ``best_parity_upset``, ``best_compare``,
-       ``best_vectors``, ``wd_readback`` and ``wd_lost_saturation``) ran on seeds 2 to 6
-       from the build without coverage. 41 of the 45 runs were made and 40 passed; ``wd_readback`` failed on seed 2 (below), and four runs of seed 6 were not made. The other tests last ran on
-       more seeds on earlier revisions (41 shorter tests on seed 2 on the watchdog
-       revision's design). ``unit-best`` passed on seeds 1 to 8.
-   * - ``top-wd_readback`` fails on seed 2
-     - On seed 2 the test counts one I2C time-out event from the recovery lines where
-       it expects none, while I2C_TIMEOUTS reads 0 and every readback equals the model.
-       The cause has not been found, so it is not known whether the test's event count
-       or the design is wrong. The test passes on seed 1, which ``make ci`` runs.
-
-   * - Long campaign not run on this revision
-     - ``make campaign-long`` has not been run on this revision or the two before it,
-       so the four-seed figure of the README is of the dead-channel mask revision. Its
-       seeds 102 and 104 now run in the best-choice payload, and only short runs of the
-       campaign in that payload were made (seed 102 with 150 upsets and seed 104 with 300,
-       both without an escape). No false trip of the watchdog has been looked for beyond
-       the CI seed of ``top-campaign`` and the other top-level tests.
-
+     - ``make seeds SEEDS="2 3 4 5 6"`` was not run whole on this revision. A run of
+       every top-level test on seeds 2 to 6 was started from the build without coverage
+       and stopped after two runs, to leave the machine to the landing check. Both
+       runs made, ``lost`` and ``store_write_upset`` on seed 2, passed. ``top-wd_readback`` passes on seeds 1 to 6, its failure on
+       seed 2 being the testbench clock's falling edge at time 0 (review finding BR2).
+       ``unit-best`` passed on seeds 1 to 8 on the previous revision.
    * - ``make ci`` processor time above the CI budget
      - The per-landing check must stay within 12,000 s of processor time summed over the
-       targets of ``make ci``, so that it ends in under 100 minutes on two cores. On this
-       revision's tests (before the slow-control bench change and the fix of
-       ``top-format_copy_upset`` below), ``.ci/run`` from a clean clone with an empty
-       HOME, restricted to six of eight cores that other builds and a layout shared,
-       used 22,916 s of processor time for its 215 targets in 84 minutes. 214 passed.
-       ``top-format_copy_upset`` failed because it still expected the framer's format
-       copy to be 4 bits wide; the test was corrected and passes on seed 1 from a build
-       without coverage, and the whole run was not repeated. The machine was loaded to
-       10 to 18 runnable processes on 8 cores, which inflates processor times
-       against the idle figure of 20,589 s that the previous revision measured. The
-       budget is missed. This revision moved the eight full-load tests to the build
-       without coverage (about 280 s each against about 600 s) and cut the slow-control
-       bench's build from about 1,000 s to 16 s by running every register transfer from
-       one process, which every slow-control mutant and ``unit-slowctrl`` rebuild. The
-       top-level tests in the coverage build remain the largest share (about 12,000 s
-       under that load), each about 2.4 times slower than without coverage. No
-       ``.ci/run`` with only two cores was made, and no idle measurement of this
-       revision's whole run exists.
-
+       targets of ``make ci``, so that it ends in under 100 minutes on two cores.
+       ``.ci/run`` from a clean clone with an empty HOME on the revision before this
+       one's test split, on eight cores shared with a layout, synthesis and two
+       gate-level runs, passed 218 targets with 20,798 s of processor time (106
+       minutes). This revision runs the top-level tests that add no cover point from
+       the build without coverage, about 2.2 times faster, leaves six of the eight
+       full loads to ``make top-long``, compiles each unit bench and mutant in one C++
+       group and the top-level testbench in 12 instead of 48, each of which parses the
+       testbench's 8 MB class header again, and runs ``make accuracy`` without
+       coverage. ``.ci/run`` of this revision from a clean clone with an empty HOME, on
+       eight cores that a layout and other builds shared for its first half, passed 214
+       targets with 16,023 s of processor time in 41 minutes. The budget is missed after
+       two attempts. No ``.ci/run``
+       restricted to two cores was made. At this figure a two-core machine would take
+       at least 134 minutes, past CI's two-hour limit, so a landing on such a machine
+       would fail until the figure falls below about 12,000 s. The figure splits into the two testbench builds (2,295 s), the top-level tests
+       with coverage (4,709 s) and without it (4,136 s, 806 s of them ``top-wd_i2c``),
+       the mutants (4,143 s, against 3,959 s with eight C++ groups before, so the one
+       group did not lower their time measurably), the unit tests (1,498 s) and lint,
+       elaboration, proofs and accuracy (286 s). A testbench deposit of upsets by nonblocking
+       assignment, tried to keep the design's logic out of the active region, made
+       the simulation twice as slow and was not kept.
+   * - Tests outside ``make ci``
+     - ``make top-long`` runs ``full_load_enc1`` to ``enc3`` and ``full_load_dec1`` to
+       ``dec3`` (``dv/top/tests_long.list``), each about 260 s of processor time,
+       outside the per-landing check to keep it near its budget. ``make ci`` keeps
+       ``full_load_enc0`` and ``full_load_dec0``, so only the first quarter of each
+       store's address range is loaded over I2C at full length in CI, and the other
+       quarters are loaded in part by ``top-dec_loads``, ``top-i2c`` and the loading
+       tests. All six passed on this revision's RTL in the landing check that ran them before
+       the split, from the testbench before its clock started low, in 253 to 273 s each.
    * - Tests outside the coverage build
-     - ``make ci`` runs ten top-level tests from a second build of the testbench without
-       coverage (``make top-plain-build``, list in ``dv/top/tests_plain.list``), because
-       the coverage build runs them about 2.4 times slower. ``top-wd_i2c`` and
-       ``top-wd_i2c_disabled`` hold SDA for the I2C monitor's 2^21 cycles, so their cover
-       points (the I2C trip in each state, the hold with the bit clear and a write of
-       STICKY3) are not in the cover report, and the tests check the same events
-       themselves. The eight full-load tests (``full_load_enc0`` to ``full_load_dec3``,
-       about 280 s each without coverage against about 600 s with it) hit only cover
-       points that ``top-i2c`` and the loading tests also hit, so the coverage figure is
-       taken without them.
+     - ``make ci`` runs the top-level tests of ``dv/top/tests_plain.list`` and
+       ``make accuracy`` from a second build of the testbench without coverage
+       (``make top-plain-build``), because the coverage build runs them about 2.2
+       times slower. The tests of ``dv/top/tests.list`` and every unit test feed the
+       coverage figure. They hit every cover point that the whole suite hit on the
+       previous revision and all but one of its RTL lines and branches. ``top-wd_i2c``
+       and ``top-wd_i2c_disabled`` hold SDA for the I2C monitor's 2^21 cycles, so their
+       cover points (the I2C trip in each state, the hold with the bit clear and a
+       write of STICKY3) are listed in ``dv/coverage_outside.txt`` and not counted, and
+       the tests check the same events themselves. A test moved between the lists
+       keeps every check.
 
 Design weaknesses
 -----------------
@@ -328,24 +328,27 @@ Design weaknesses
    * - Held lists move with the final lists, not with the take
      - The three held lists of ``bz_best_choice`` move on with each slot's final list,
        and the encoder takes the last one in cycle 18. A take returns its own slot's
-       list only while capture delivers a word in every cycle, which holds from lock to
-       the next reset or grid recovery. A stop of the words with takes still pulsed,
-       which the block never makes, would return an older slot's list for two takes.
-   * - Proof of the best-choice selection at a one-bit code
-     - ``make formal-best`` proves the word network and the merge complete (k-induction,
-       depth 5) at a code width of 1 bit, where every non-zero code is equal, so the
-       proof orders keys by channel number only. A bounded proof at 2 bits to depth 7
-       (abc bmc3) passed in 129 s outside CI, and the solvers did not finish at 3 or 4
-       bits in 2 to 5 minutes. ``unit-best`` checks the comparison of different codes
-       at the full 10 bits.
-   * - Framer format assertion after a grid recovery
-     - The framer's ``a_format_in_configuration`` assumes that its format copy changes
-       only in the configuration state. After a grid recovery in the run state with a
-       format other than the reset one, the copy is reset and reloads while the run
-       state holds, and the assertion can fire although the frames are correct. No
-       test has shown it, and the encoder's payload assertion skips the two cycles
-       after its reset for this reason.
-   * - Histogram compared across payloads in part
-     - ``top-best_compare`` reads EXCLUDED and each counting bin with two bins on
-       either side in both payloads, not the whole bank, because a full bank read
-       costs about 76,000 cycles per run.
+       list while every slot gives exactly one final list, which holds from lock to the
+       next reset or grid recovery (see the design document's best-choice unit). Two
+       upset copies of the slot phase or of one of the unit's control registers, which
+       the fault model excludes, would give up to three takes another slot's list.
+   * - Sequential proof of the best-choice selection at a one-bit code
+     - ``make formal-best`` proves the word network and the running-list merge complete
+       (k-induction, depth 5) at a code width of 1 bit, where the key orders by channel
+       number only. The merge itself is proved at the full 10-bit code for each of its
+       list lengths by ``make formal-best_merge``, so the order by energy code rests on
+       that proof and on ``unit-best``, and the composition of the merges over the
+       quads, the word and the running list is proved at 1 bit only.
+   * - Watchdog event sampler trusts the design's reset lines
+     - The event sampler of the watchdog tests (``test_wd_scrub.svh``) takes an event
+       whenever the testbench's reset is high and the design's hard-reset lines vote
+       high. Before the first hard reset both can be high for an instant, which is
+       how a clock falling at time 0 gave ``top-wd_readback`` a false time-out event.
+       The clock now starts low, and the sampler is not yet also gated on the end of
+       the testbench's own reset.
+   * - Two checks of ``top-wd_grid_format`` not shown to fail
+     - Every check of the test was shown to fail with a planted wrong expectation but
+       the crafted-list comparison, which is the helper ``top-best_latency`` uses, and
+       one check of the run state that reads the model's own state and cannot fail from
+       the design (the STATUS read beside it is the real check). Its two cover points
+       are hit in the coverage build (12,797 and 1 hits).

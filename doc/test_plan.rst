@@ -32,6 +32,16 @@ A cover point is named in this plan exactly as it appears in the coverage data.
   readout receivers, the I2C master and the environment. A bin written ``name[a..b]``
   stands for the bins ``name[a]`` to ``name[b]``.
 
+The coverage figure and the cover report are taken from the unit tests and the
+top-level tests of ``dv/top/tests.list``, which ``make ci`` runs in the testbench built
+with coverage. The top-level tests of ``dv/top/tests_plain.list`` run from a second
+build without coverage (``make top-plain-build``), about 2.2 times faster. The split
+was chosen from the coverage data of a run of every test with coverage: the tests of
+the coverage list hit every cover point that the whole suite hit and all but one of its
+RTL lines and branches. A test added with new cover points goes into the coverage list.
+The six full loads of ``dv/top/tests_long.list`` run outside ``make ci``, in
+``make top-long``.
+
 Fast-command errors are classified against the code that the test sent, because a
 double error does not name its bits. A register counts as read at its low byte and
 as written at its last byte. A refused write is classified from the state and
@@ -824,8 +834,10 @@ frame.
      - none
    * - The same seeded frames and commands after a hard reset with the latents and with
        the list: anomaly bits, energy sums, suspect and throttle bits of every slot, every
-       readout word, and EXCLUDED and each bin that counts with two bins on either side,
-       read over I2C, equal across the two payloads, and each run equal to the model
+       readout word, and HIST_SEQ with the 32 bins and EXCLUDED of the frozen bank, read
+       over I2C as a host reads the bank, equal across the two payloads. Each run equal to
+       the model, and the bank frozen by a snapshot at slot s holding one count for each
+       of slots 0 to s - 8
      - ``top-best_compare``
      - ``cov_best_full_link``
    * - Random upsets in the list with the checks of ``top-campaign``, seeds 102 and 104
@@ -899,12 +911,28 @@ above code 0 must fall strictly from entry 0 on. ``valid_o``, ``quarter_o`` thre
 after its word, ``error_o`` as the OR of ``error_i`` over the slot's words so far, and
 ``parity_hit_o`` and ``mismatch_o`` low are checked as well.
 
-==========  ==========  =====  ===============  ========
-Proof       Code width  Depth  Engine           Run time
-==========  ==========  =====  ===============  ========
-best        1 bit       5      smtbmc yices,    24 s
+``formal-best_merge`` proves ``bz_best_merge`` on its own, a combinational proof at the
+full 10-bit code, for each set of list lengths that the select uses: 1 and 1 entries
+into 2, 2 and 2 into 4, 4 and 4 into 6, and 6 and 6 into 6. Both lists are free but for
+two assumptions. Each list is in key order with its entries of code 0 last, of any
+channel, and every channel of an entry above code 0 in the second list lies above every
+such channel in the first. The checker ranks the union of both lists by key itself.
+Place k must hold the entry above code 0 that exactly k such entries of the union exceed,
+while the union has one, and an entry of code 0 after that. No value may occur more
+often at the output than in the union, so no entry is doubled or made up. When both
+lists are in strict key order over all their entries and every channel of the second
+lies above every channel of the first, place k must hold the entry of the union that
+exactly k entries exceed. A copy of the merge with the tie rule reversed, so that the
+second list's entry goes first at equal codes, fails the proof in 4 s.
+
+==========  ==========  =====  ================  ========
+Proof       Code width  Depth  Engine            Run time
+==========  ==========  =====  ================  ========
+best        1 bit       5      smtbmc yices,     23 s
                                k-induction
-==========  ==========  =====  ===============  ========
+best_merge  10 bits     1      smtbmc bitwuzla,  22 s
+                               k-induction
+==========  ==========  =====  ================  ========
 
 The code width is 1 bit, so the proof covers the order of channels within one code and
 the restart of the list, but not the compare of two codes. At 2 bits the bounded proof
@@ -913,7 +941,9 @@ be complete, because every register but the harness's cycle count starts free, s
 states reachable at any cycle from 6 on are among those reachable at cycle 6, where every
 assertion is active. At 2 to 4 bits, smtbmc with yices, bitwuzla or boolector did not
 finish the check of the first list within two to five minutes, and ``abc pdr`` did not
-finish within 90 s. The code compare is covered by ``unit-best`` at the full 10 bits.
+finish within 90 s. The compare of two codes is proved for each merge on its own by
+``formal-best_merge`` at the full 10 bits, and ``unit-best`` covers it in the whole
+select.
 
 Score histogram
 ---------------
@@ -1108,6 +1138,20 @@ copies. A force held on through a recovery gives a repeated trip.
        read, in both states
      - ``top-wd_grid_inflight``
      - ``cov_wd_grid_recovery_run``, ``cov_wd_grid_recovery_config``
+   * - Grid recovery by LOCK in the run state on the half link with the best-choice list
+       (16 latents of 2 bits, TRIG_PAYLOAD 1), the front end moved by two cycles under
+       traffic. The fault moves no copy of the slot phase or of the best-choice unit's
+       control, so every slot gives one final list, and every assertion stays on,
+       ``a_take_slot`` and the framer's format assertions among them. Relock on the first
+       word 0 after the reset, training on the half link from slot 0, every data frame up
+       to the later of a crossing-counter reset and a period reset suspect with its tag,
+       TAG_UNSYNC read while set and after it clears, records flagged by the rule, then
+       clean half-link frames. Crafted lists on every fifth slot after the relock, the
+       first data frames among them, equal to the list of the specification, no frame on
+       the full link, SEFI_RECOVERIES 1 and I2C_TIMEOUTS 0
+     - ``top-wd_grid_format``
+     - ``cov_wd_grid_recovery_half_best``, ``cov_best_half_link_after_grid_recovery``,
+       ``cov_wd_lock_trip``, ``cov_wd_grid_recovery_run``
    * - READOUT: two copies of the serializer's state or of the derandomizer's copy
        control held idle, with a receiver that holds ``ro_ready_i`` high and one that
        raises it only after ``ro_valid_o``, in both states; records owed counted in
@@ -1190,9 +1234,8 @@ copies. A force held on through a recovery gives a repeated trip.
 The I2C monitor's bound is 2^21 cycles, so ``top-wd_i2c`` and ``top-wd_i2c_disabled``
 hold SDA with the block unlocked and idle, where a simulated cycle costs least. They
 still take 15 to 19 and 7 to 8 minutes without coverage and about six times as long
-with it, so they are listed in ``dv/top/tests_plain.list`` rather than ``dv/top/tests.list``, and
-``make ci`` runs them from a second build of the testbench without coverage
-(``make top-plain-build``, ``make plain-<name>``). Their cover points, cov_wd_i2c_trip,
+with it, so they are listed in ``dv/top/tests_plain.list`` and run from the build without
+coverage like the other tests of that list. Their cover points, cov_wd_i2c_trip,
 cov_wd_i2c_recovery_run, cov_wd_i2c_recovery_config, cov_wd_i2c_disabled_held and
 register_write.name.sticky3, are therefore never hit in the coverage data. They are
 listed with their reasons in ``dv/coverage_outside.txt``, and the cover report prints

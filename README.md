@@ -147,12 +147,15 @@ make ci
 ```
 
 which runs `make lint`, `make elab`, the SymbiYosys proofs of `make formal`, every
-unit and top-level test with coverage collected (the random upset campaign
-`top-campaign` among them), `make accuracy`, the coverage report with the test plan's
-cover points and every mutant, and closes with a count of passed and failed targets.
-Targets start as soon as what they depend on has finished, the unit tests and the
-first mutant of each unit while the top-level testbench builds, and all builds go
-through one compiler cache, which the other mutants of a unit draw on. It needs
+unit test and the top-level tests of `dv/top/tests.list` with coverage collected, the
+top-level tests of `dv/top/tests_plain.list` (the random upset campaign `top-campaign`
+among them) and `make accuracy` from a build without coverage, the coverage report with
+the test plan's cover points and every mutant, and closes with a count of passed and
+failed targets. The tests with coverage hit every cover point that the whole suite
+hits. The others take about twice as long with coverage and run without it. Targets
+start as soon as what they depend on has finished, the unit tests and the first mutant
+of each unit while the top-level testbenches build, and all builds go through one
+compiler cache, which serves the runtime objects. It needs
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, ccache, Python 3
 with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree with
 `ihp-sg13g2`. Other targets:
@@ -161,12 +164,13 @@ with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree with
 |---|---|
 | `make unit-<name>` | one unit test in `dv/unit/<name>` (`unit-mask` checks the interpolation for every neighbor count and sum) |
 | `make top-build`, `make top-<name>` | the top-level testbench and one of its tests; the build first lists every flop and memory of the elaborated design as upset targets |
-| `make top-plain-build`, `make plain-<name>` | the same testbench built without coverage in `$(BUILD)/plain`, and one of the tests of `dv/top/tests_plain.list` (the I2C watchdog tests, which hold the block idle for 2^21 cycles) run from it |
+| `make top-plain-build`, `make plain-<name>` | the same testbench built without coverage in `$(BUILD)/plain`, and one test run from it |
+| `make top-long` | the six tests of `dv/top/tests_long.list`, outside `make ci`, from the build without coverage: the full loads of parts 1 to 3 of each store |
 | `make top-campaign` | random single upsets of flops and SRAM bits under full traffic, every frame and record against the model |
-| `make campaign-long` | the same on seeds 101 to 104 with 1,500 upsets each, seeds 103 and 104 in the layer shape 0x0371, seeds 102 and 104 with 18 channels masked and seeds 101 and 103 on the half link with the widest latents that fit (2 bits for 16 latents, 4 bits for eight), outside `make ci` |
+| `make campaign-long` | the same on seeds 101 to 104 with 1,500 upsets each, outside `make ci`: seed 101 sends the latents on the half link, 102 the best-choice list on the full link, 103 the latents on the full link and 104 the list on the half link; seeds 103 and 104 run in the layer shape 0x0371, seeds 102 and 104 with 18 channels masked, and the half-link seeds with the widest latents that fit (2 bits for 16 latents, 4 bits for eight) |
 | `make seeds SEEDS="2 3 4 5 6"` | every top-level test on more seeds, outside `make ci` |
 | `make accuracy` | latents of the RTL against the floating-point network |
-| `make top-full_load_enc0` to `enc3`, `make top-full_load_dec0` to `dec3` | every parameter word of both stores loaded and read back over I2C at 1 Mbit/s, split by address range into eight tests that run side by side |
+| `make top-full_load_enc0` to `enc3`, `make top-full_load_dec0` to `dec3` | every parameter word of both stores loaded and read back over I2C at 1 Mbit/s, split by address range into eight tests that run side by side; `make ci` runs parts 0 and `make top-long` the others |
 | `make mutant-<id>`, `make mutants` | one-line RTL faults against the tests that should catch them (`dv/mutants`) |
 | `make synth` | synthesis to SG13G2 cells mapped for delay at 64 MHz, the triplication check, design-rule repair and pre-placement timing per unit (OpenROAD); `SYNTH_TOP=<unit>` times one unit alone |
 | `make gate` | the netlist of `make synth` in Icarus from X with the project's SRAM models: control outputs known after reset (`GATE_ARGS=+RESET_ONLY`), or the four shifts and the run request over I2C at 1 Mbit/s and the 200 NumPy frames of `dv/tests/cases` compared on the trigger link (`GATE_ARGS=+FRAMES=<n>` takes fewer, `+MASK_SET=<mask>` runs one mask group of the NumPy mask set named by `+MASK_CASES=<set>`, `mask` when not given, with its settings and DEAD_MASK written over I2C, `+FORMAT_SET=<set>` one of the NumPy format sets with its SHAPE written over I2C); `GATE_NETLIST` names another netlist |
@@ -242,7 +246,7 @@ on the watchdog revision's, which this revision changes only as described here.
 | throughput | one frame per slot over 5,000 slots in distance mode and 5,200 slots in the reconstruction, either and both modes, over at least 2,000 slots in each of six shapes, over 2,000 slots with each of five masks in the reset shape and at stride 1, and over 2,011 to 2,031 slots in each of three half-link formats (16 latents of 2 bits, 5 of 6 bits, 8 of 4 bits at stride 1), none lost | one frame per slot | `make top-sustained`, `make top-dec_latency`, `make top-shape_latency`, `make top-mask_latency`, `make top-half_latency` |
 | scrub round, word 0 to word 0 | at most 2,560 cycles in both stores, proved for every input sequence with the store enabled | at most 2,560 cycles | `make formal-scrub`, `make formal-scrub_decoder`, `make unit-store` |
 | random single upsets, CI seed | 800 upsets with the decoder enabled (374 in flops, 426 in SRAM) over 111,747 flop bits in 12,850 registers and 331,520 SRAM bits, 146 of them in the decoder and 93 in its store: no unflagged frame or record in 46,658 frames and 9,357 records, no trigger frame failing CRC-8, 32 cycles on every frame, all 269 upset parameter words repaired (137 of them decoder words), the slowest in 2,250 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
-| random single upsets, four seeds | dead-channel mask revision, not repeated on this revision or on the half link: 6,000 upsets with the decoder enabled on seeds 101 to 104, 1,500 each, seeds 103 and 104 in the shape 0x0371 (stride 1, two filters, eight latents, four decoder filters) and seeds 102 and 104 with 18 channels masked (DEAD_MASK 0x910420881D08428B): no unflagged frame or record in 346,553 frames and 69,438 records, no trigger frame failing CRC-8, all 2,119 upset parameter words repaired (707 of them words that the shape does not read), the slowest in 2,370 cycles | as above | `make campaign-long` |
+| random single upsets, four seeds | 6,000 upsets with the decoder enabled and every watchdog monitor on, 1,500 on each of seeds 101 to 104: seed 101 the latents on the half link (16 of 2 bits), 102 the best-choice list on the full link with 18 channels masked (DEAD_MASK 0x910420881D08428B), 103 the latents on the full link in the shape 0x0371 (stride 1, two filters, eight latents, four decoder filters), 104 the list on the half link in that shape and mask; no unflagged frame or record (0 escapes) in 452,252 trigger frames and 70,283 records, no trigger frame failing CRC-8, all 2,079 upset parameter words repaired (665 of them words that the shape does not read), the slowest in 2,381 cycles, SEFI_RECOVERIES 0 and I2C_TIMEOUTS 0 on every seed; run on the testbench before its clock started low, where seed 104 shows the five watchdog line assertions at time 0 that this revision's clock fix removes, and one weight-bank assertion that an upset makes | as above | `make campaign-long` |
 | decoder words and datapath registers upset | 13 working words (EW, EB, TW, TB and all four RTHR words) and 240 decoder datapath registers upset with the decoder enabled: every one of 38 frames that read a failing word flagged, every word repaired in at most 14 cycles, 239 of the register upsets hit parity, each with a flagged frame, and the test requires a hit for every flagged frame and a flag for every hit; a golden single and double error in the decoder store counted in DEC_GOLDEN_CORRECTED and DEC_GOLDEN_UNCORRECTABLE and logged in DEC_BAD_ADDR with the encoder counters unchanged; the same upsets with the decoder disabled flag and count nothing | every frame that used a failing word or register flagged, the word repaired within 2,560 cycles, nothing flagged or counted with the decoder disabled | `make top-dec_param_upset` |
 | directed upsets of the trigger frame words | all 384 bits of the three copies of the four frame-word registers flipped one at a time, each word in every cycle of its frame: every one of 10,811 frames equal to the model with a good CRC-8 and no suspect bit, TMR_CORRECTED +384 | every upset outvoted, no frame changed | `make top-framer_word_upset` |
 | latents within 1 LSB of the float network | 100.00% of 160,000 latents in the reset shape, 100.00% of 160,000 at stride 1 with two filters and 16 latents, 100.00% of 80,000 at stride 2 with four filters and eight latents, 100.00% of 160,000 in the reset shape with eight channels masked (10,000 frames each; the float encoder takes the same interpolated grid), and on the half link 100.00% of 160,000 latents of 2 bits (SHAPE 0x67FF, DENSE_SHIFT 14, values -2 to 1, 10.7% at the top of the range) and 100.00% of 80,000 latents of 4 bits (SHAPE 0x577F, DENSE_SHIFT 12, 1.3% and 1.7% at the two ends) against a float encoder clamped to the same range; every RTL latent equal to the NumPy integer encoder | at least 99% | `make accuracy` |
@@ -269,26 +273,27 @@ on the watchdog revision's, which this revision changes only as described here.
 | best-choice payload at the top level | latency 32 and no frame lost over 2,000 slots on the full and 2,000 on the half link with 14,188 frames equal to the model; five runs changing between the latents and the list on both links with all 2,525 frames in flight suspect and 300 clean frames of each run equal to the model; run-state writes of TRIG_PAYLOAD refused (REFUSED_WRITES +1 each, REFUSED, value kept); 144 flips of the TRIG_PAYLOAD copies (register file, encoder, framer) with TMR_CORRECTED +144 and no output changed; 14 parity flips in the unit's 7 registers flag exactly their 14 slots with PARITY_HITS 14 and EXCLUDED 14 in the list payload and nothing in the latent payload; anomaly bits, energy sums, flags, records (2,153 words) and the histogram words read equal in both payloads over 700 slots; every test with SEFI_RECOVERIES and I2C_TIMEOUTS at 0 | as specified | `make top-best_latency`, `make top-best_change`, `make top-best_refused`, `make top-best_copy_upset`, `make top-best_parity_upset`, `make top-best_compare` |
 | best-choice vectors | 96 frames of the full-link set and 96 of the half-link set, with a dead-channel mask, zero suppression, channels at 65,535, frames with fewer than N channels above 0 and eight channels in one code bin (review finding B1), every trigger word equal to NumPy | every word equal | `make top-best_vectors` |
 | best-choice unit and proof | 2,464 lists at full rate against the bench's own reference (every case of the plan, every exponent), 84 parity flips each flagging exactly its slot and 77 copy flips changing no list, seeds 1 to 8; the selection and merge proved complete by k-induction at a 1-bit code (depth 5, 23 s), see `doc/known_issues.rst`; the merge alone proved at the full 10-bit code for each of its four list lengths, 1 and 1, 2 and 2, 4 and 4, and 6 and 6 entries (combinational, 22 s) | every check passes | `make unit-best`, `make formal-best`, `make formal-best_merge` |
-| line and branch coverage of the RTL | 98.4% of Verilator's points (1,108 of 1,126) over every unit test and every top-level test of the coverage build (all top-level tests but the ten of `dv/top/tests_plain.list`), 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
-| cover points of the test plan | 463 of 468 hit, none of the 458 points named in `doc/test_plan.rst` missing from the data, the 31 best-choice points among them; the 5 points of the I2C watchdog tests, which run from the build without coverage, listed in `dv/coverage_outside.txt` and not counted | every point hit | `make ci` (coverage-report) |
-| mutants killed | 88 of 89 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; M86 left the table with its line; of the rows M92 to M101 over the best-choice unit, the encoder's select and the framer's packing (five control and four datapath rows, M99 removed because it does not build) all nine killed, and M102 in place of M86 killed | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| `make ci` run time | from a clean clone with an empty HOME on six of eight cores shared with other builds and a layout: 214 of 215 targets passed in 84 minutes (5,062 s from the first target's start to the last one's end, 22,916 s of processor time); `top-format_copy_upset` failed on the framer's wider format copy and passes after its correction, and the whole run was not repeated; the slow-control bench's build was cut from about 1,000 s to 16 s after this run | about 30 minutes; at most 12,000 s of processor time | `.ci/run` |
-| top-level tests on more seeds | the nine top-level tests that this revision adds on seeds 2 to 6: 40 of 41 runs made passed, `wd_readback` failed on seed 2 (`doc/known_issues.rst`), four runs of seed 6 not made; the other tests not run on more seeds on this revision | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
+| line and branch coverage of the RTL | 98.3% of Verilator's points (1,106 of 1,125) over every unit test and the 30 top-level tests of `dv/top/tests.list`, the coverage build; the 60 tests of `dv/top/tests_plain.list` and `make accuracy` run without coverage and do not feed it; 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
+| cover points of the test plan | 465 of 470 hit, none of the 460 points named in `doc/test_plan.rst` missing from the data, the two points of `top-wd_grid_format` among them; the 5 points of the I2C watchdog tests, which run from the build without coverage, listed in `dv/coverage_outside.txt` and not counted | every point hit | `make ci` (coverage-report) |
+| mutants killed | 90 of 91 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; M96 and M97 relocated to the merge module (`bz_best_merge`), both killed | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
+| `make ci` run time | from a clean clone with an empty HOME on eight cores shared with a layout and other builds for its first half: 214 of 214 targets passed in 41 minutes, 16,023 s of processor time summed over the targets (the revision before the test split: 218 targets, 20,798 s, 106 minutes on a loaded machine); no run restricted to two cores was made, and at this figure one would take at least 134 minutes (`doc/known_issues.rst`) | at most 12,000 s of processor time, under 100 minutes on two cores | `.ci/run` |
+| top-level tests on more seeds | not run whole on this revision: `top-wd_readback` passes on seeds 1 to 6 (its seed-2 failure was the testbench clock, review finding BR2), `top-wd_grid_format` on seeds 1 to 3, `top-best_compare` on seeds 1 and 2, `lost` and `store_write_upset` on seed 2; the other runs were not made (`doc/known_issues.rst`) | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
 | triplicated bits kept as three flops | all 4,979 bits of 552 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the encoder's 272 registers (1,539 bits) with the best-choice unit's and TRIG_PAYLOAD's copies among them | every bit | `make synth` |
 | synthesized size | 1,153,142 cells of which 21 are SRAM macros, 16.97 mm2 of standard cells; the best-choice unit 11,810 cells (synthesis of `make pnr PNR_BLOCK=bz_best_choice`); 25 minutes and 5.2 GB on a machine shared with other builds | | `make synth` |
 | setup slack at 64 MHz, slow corner, before placement | +4.69 ns after design-rule repair, without wires or clock tree, from a capture lane's input quarter copy to its energy register's parity; the best-choice network +9.62 ns (from the quad register to the word register), the watchdog +9.54 ns, the histogram +7.01 ns, the golden SRAM read paths +5.50 ns, the framer +10.09 ns; hold -0.61 ns before the clock tree | no negative slack | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
-| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on this revision's netlist (117 s of Icarus) | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
-| trigger frames of the gate-level netlist from X | not finished on this revision's netlist (24 frames of the best-choice set `best_full` started); the histogram revision's netlist: 40 of 40 frames of the half-link format set of 16 latents of 2 bits (`+FORMAT_SET=half_w2k16 +FRAMES=40`, ANOMALY_MODE 0x9, 11 frames with anomaly bits other than the distance bits) equal to NumPy, no unknown control output, in 2,089 s of Icarus; earlier revisions: half link on this revision's netlist (before the dense latent's per-row checks): 80 of 80 frames of the format set of 16 latents of 2 bits (`+FORMAT_SET=half_w2k16`, SHAPE 0x67FB, ANOMALY_MODE 0x9, 22 frames with anomaly bits other than the distance bits) equal to NumPy in all four 32-bit words, bits 31:16 at 0, word 0 32 cycles after word 3, no unknown control output, in 6,498 s of Icarus with 3.9 GB beside other runs; dead-channel mask revision: 120 of 120 frames equal to NumPy in all 128 bits with eight channels masked (DEAD_MASK 0x02482800C2000000, the random mask group of the NumPy mask set, decoder enabled in ANOMALY_MODE 0x1, 59 frames with anomaly bits other than the distance bits), word 0 32 cycles after word 3 on each, every control output known in every cycle after reset; 21,362 cycles in 3,411 s of Icarus with 3.9 GB beside other runs; 120 of 120 frames of the group with a channel without live neighbors at stride 1 with two filters (`+MASK_SET=isolated +MASK_CASES=mask_s1f2k16`, SHAPE 0x07F1) in 3,092 s; decoder revision: 200 of 200 frames of the plain set | every frame equal, 32 cycles on every frame | `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS="+MASK_SET=random +FRAMES=120"` |
+| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on this revision's netlist made before the merge moved into its own module (231 s of Icarus beside other runs) | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
+| trigger frames of the gate-level netlist from X | not compared on this revision's netlist: the plain set and the half-link set `half_w2k16` were started and stopped at cycles 9,000 and 11,000, after the register writes; the histogram revision's netlist: 40 of 40 frames of the half-link format set of 16 latents of 2 bits (`+FORMAT_SET=half_w2k16 +FRAMES=40`) equal to NumPy; the decoder revision's: 200 of 200 frames of the plain set | every frame equal, 32 cycles on every frame | `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS="+MASK_SET=random +FRAMES=120"` |
 | layout of a capture lane at 64 MHz, merged stages and quarter select | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.68 ns slow and +4.45 ns fast, hold +0.50 and +0.15 ns, 3,420 cells; 1 driver over the fanout limit of 8; the worst path runs from a pedestal word through the merged pedestal-to-threshold stage to the energy register | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_capture_lane` |
 | layout of the capture's mask stage at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +1.53 ns slow and +5.91 ns fast, hold +0.57 and +0.22 ns, 17,387 cells; 33 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_capture_mask` |
 | layout of the latency buffer at 64 MHz | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.68 ns slow and +6.58 ns fast, hold +0.66 and +0.28 ns, 7,556 cells and 17 SRAM macros, in 41 minutes beside other builds; 2 drivers over the fanout limit of 8 (histogram revision: +4.53 and +6.50 ns, hold +0.57 and +0.17 ns) | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
 | layout of the scorer at 64 MHz, with the shape copy | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.10 ns slow and +3.91 ns fast, hold +0.47 and +0.19 ns, 21,469 cells; 105 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_scorer` |
 | layout of the convolution's filter unit 1 at 64 MHz, with the stride selects, placed at 30 % utilization | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.72 ns slow and +4.01 ns fast, hold +0.48 and +0.20 ns, 25,799 cells, in 96 minutes; 64 drivers over the fanout limit of 8 (on the layer-shape RTL, which this revision does not change in the convolution) | as above | `make pnr PNR_BLOCK=bz_conv_filter` |
 | layout of a dense latent at 64 MHz, with the shape logic and the W-bit saturation | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +0.39 ns slow and +2.96 ns fast, hold +0.47 and +0.196 ns, 28,177 cells, in 53 minutes; 127 drivers over the fanout limit of 8; the worst path runs from `in_row_i` to `events_o` with 0.10 ns less slack than the +0.49 ns of the layer-shape RTL, a missed target (`doc/known_issues.rst`); measured before the row checks were formed per row, whose layout was not finished | no negative slack, and the worst path no longer than +0.49 ns slack | `make pnr PNR_BLOCK=bz_dense_latent` |
-| layout of the framer at 64 MHz, with the format copy, the half-link frame and the training after a grid recovery | watchdog revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.22 ns slow and +5.99 ns fast, hold +0.41 and +0.206 ns, 4,471 cells, in 37 minutes beside other builds; 43 drivers over the fanout limit of 8 (latent-width revision: +3.17 and +5.97 ns, hold +0.35 and +0.198 ns) | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_trig_framer` |
+| layout of the framer at 64 MHz, with the format copy, the half-link frame, the training after a grid recovery and the packing of the best-choice list | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.21 ns slow and +6.00 ns fast, hold +0.37 and +0.192 ns, 4,506 cells, in 17 minutes of the flow's last stages beside other builds; 42 drivers over the fanout limit of 8; watchdog revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.22 ns slow and +5.99 ns fast, hold +0.41 and +0.206 ns, 4,471 cells, in 37 minutes beside other builds; 43 drivers over the fanout limit of 8 (latent-width revision: +3.17 and +5.97 ns, hold +0.35 and +0.198 ns) | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_trig_framer` |
 | layout of the score histogram at 64 MHz, placed at 30 % utilization | histogram revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +0.27 ns slow and +2.89 ns fast, hold +0.49 and +0.199 ns, 20,827 cells, in 67 minutes on three cores beside other builds; 163 drivers over the fanout limit of 8; the worst path runs from `hist_req_i.word` through the frozen-word select to `hist_rsp_o` | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_score_hist` |
 | layout of the watchdog at 64 MHz, hold repaired to 0.3 ns | watchdog revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.37 ns slow and +3.73 ns fast, hold +0.54 and +0.28 ns, 1,634 cells, in 16 minutes beside other builds; 20 drivers over the fanout limit of 8; an earlier layout repaired to 0.2 ns left +0.171 ns hold at the fast corner | every net routed, no DRC, no negative slack, power grid connected, hold slack at least 0.2 ns | `make pnr PNR_BLOCK=bz_watchdog` |
+| layout of the best-choice unit at 64 MHz, hold repaired to 0.3 ns | this revision, on the unit's RTL before its merge moved into `bz_best_merge` (a Yosys equivalence check of the two selects found every signal equal): routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.25 ns slow and +5.96 ns fast, hold +0.63 and +0.226 ns, 15,845 cells, in 118 minutes beside other builds; 57 drivers over the fanout limit of 8; the earlier layout repaired to 0.2 ns left +0.194 ns hold at the fast corner, and this one is still below its 0.3 ns repair margin (`doc/known_issues.rst`) | every net routed, no DRC, no negative slack, power grid connected, hold slack at least 0.2 ns | `make pnr PNR_BLOCK=bz_best_choice` |
 | layout of the decoder's activation delay at 64 MHz, entries written in turn, hold repaired to 0.2 ns | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.32 ns slow and +6.40 ns fast, hold +0.47 and +0.19 ns, 17,566 cells; 183 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_act_delay` |
 | layout of the decoder's error stage at 64 MHz | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.31 ns slow and +6.01 ns fast, hold +0.46 and +0.19 ns, 14,490 cells, in 130 minutes; 37 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_error` |
 | layout of a transposed-convolution filter of the decoder at 64 MHz, with its shape copy | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.20 ns slow and +5.53 ns fast, hold +0.51 and +0.21 ns, 18,512 cells, in 117 minutes; 45 drivers over the fanout limit of 8 (on the layer-shape RTL, unchanged since) | as above | `make pnr PNR_BLOCK=bz_dec_tconv_filter` |
