@@ -58,7 +58,7 @@
 
 /* identification values */
 #define BZ_ID_VALUE 0xB2u
-#define BZ_VERSION_VALUE 0x08u
+#define BZ_VERSION_VALUE 0x09u
 
 /* reset values */
 #define BZ_CTRL_RESET 0x00u
@@ -180,9 +180,10 @@
 #define BZ_ANOMALY_MODE_REG_MASK 0x0Fu
 #define BZ_DEC_DENSE_SHIFT_MASK 0x1Fu
 #define BZ_DEC_CONV_SHIFT_MASK 0x1Fu
-#define BZ_TRIG_PAYLOAD_MASK 0x01u
+#define BZ_TRIG_PAYLOAD_MASK 0x03u
 #define BZ_TRIG_PAYLOAD_LATENTS 0x00u
 #define BZ_TRIG_PAYLOAD_BEST 0x01u
+#define BZ_TRIG_PAYLOAD_SUPER 0x02u
 
 /* best-choice list: entry k at bits 16k+15:16k of the latent field */
 #define BZ_BEST_ENTRIES_FULL 6u
@@ -192,6 +193,14 @@
 #define BZ_BEST_ENTRY_CHANNEL_MASK 0xFC00u
 #define BZ_BEST_CODE_EXP_SHIFT 6u
 #define BZ_BEST_CODE_MANT_MASK 0x3Fu
+
+/* super cells: cell k at bits 24k+23:24k on the full link, its code at bits 8k+7:8k on the half link */
+#define BZ_SUPER_CELLS 4u
+#define BZ_SUPER_CELL_SUM_MASK 0x0FFFFFu
+#define BZ_SUPER_CELL_PEAK_SHIFT 20u
+#define BZ_SUPER_CELL_PEAK_MASK 0xF00000u
+#define BZ_SUPER_CODE_EXP_SHIFT 3u
+#define BZ_SUPER_CODE_MANT_MASK 0x07u
 
 /* parameter load and readback */
 #define BZ_PARAM_ADDR_MASK 0x1FFFu

@@ -87,14 +87,17 @@ package bz_pkg;
   };
 
   // TRIG_PAYLOAD, what the frame's latent field carries
-  typedef enum logic {
-    PayloadLatents = 1'b0,
-    PayloadBest = 1'b1
+  // 3 is refused
+  localparam int unsigned TrigPayloadWidth = 2;
+  typedef enum logic [TrigPayloadWidth-1:0] {
+    PayloadLatents = 2'd0,
+    PayloadBest = 2'd1,
+    PayloadSuper = 2'd2
   } trig_payload_e;
 
   // trigger frame format, sampled by the framer once per slot
   typedef struct packed {
-    logic payload;
+    logic [TrigPayloadWidth-1:0] payload;
     logic link_half;
     logic [LatentBitsWidth-1:0] latent_bits;
   } bz_trig_format_t;
@@ -133,6 +136,37 @@ package bz_pkg;
     for (int p = BestMantWidth; p < EnergyWidth; p++) begin
       if (energy[p]) begin
         code = {BestExpWidth'(p - (BestMantWidth - 1)), BestMantWidth'(energy >> (p - BestMantWidth))};
+      end
+    end
+    return code;
+  endfunction
+
+  // super cells: cell k = 2a + b covers rows 4a to 4a+3 and columns 4b to 4b+3
+  localparam int unsigned SuperCells = 4;
+  localparam int unsigned SuperSize = 4;
+  localparam int unsigned SuperSumWidth = 20;
+  localparam int unsigned SuperPeakWidth = 4;
+  localparam int unsigned SuperCodeWidth = 8;
+  localparam int unsigned SuperExpWidth = 5;
+  localparam int unsigned SuperMantWidth = 3;
+
+  // full-link field of a cell, cell k at bits 24k+23:24k
+  typedef struct packed {
+    logic [SuperPeakWidth-1:0] peak;
+    logic [SuperSumWidth-1:0] sum;
+  } bz_super_cell_t;
+
+  localparam int unsigned SuperCellWidth = $bits(bz_super_cell_t);
+  typedef bz_super_cell_t [SuperCells-1:0] bz_super_field_t;
+
+  // half-link code of a sum, truncated: below 8 the sum itself, above it the leading-one
+  // position less 2 in bits 7:3 and the three bits below the leading one
+  function automatic logic [SuperCodeWidth-1:0] super_code(input logic [SuperSumWidth-1:0] sum);
+    logic [SuperCodeWidth-1:0] code;
+    code = SuperCodeWidth'(sum);
+    for (int p = SuperMantWidth; p < SuperSumWidth; p++) begin
+      if (sum[p]) begin
+        code = {SuperExpWidth'(p - (SuperMantWidth - 1)), SuperMantWidth'(sum >> (p - SuperMantWidth))};
       end
     end
     return code;
@@ -491,7 +525,7 @@ package bz_pkg;
   localparam int unsigned RegDataWidth = 8;
   localparam logic [3:0] I2cAddrBase = 4'b1001;
   localparam logic [7:0] IdValue = 8'hB2;
-  localparam logic [7:0] VersionValue = 8'h08;
+  localparam logic [7:0] VersionValue = 8'h09;
   localparam logic [7:0] RegId = 8'h00;
   localparam logic [7:0] RegVersion = 8'h01;
   localparam logic [7:0] RegCtrl = 8'h02;
@@ -672,7 +706,7 @@ package bz_pkg;
     logic [NumChannels-1:0] dead_mask;
     bz_hist_setup_t hist_setup;
     logic [NumMonitors-1:0] watchdog;
-    logic trig_payload;
+    logic [TrigPayloadWidth-1:0] trig_payload;
   } bz_cfg_t;
 
   // the decoder runs when any anomaly bit uses the reconstruction error
@@ -823,7 +857,7 @@ package bz_pkg;
   } bz_wd_status_t;
 
   // encoder result to trigger framer; latents holds the best-choice list, entry k at bits
-  // 16k+15:16k, while the encoder's copy of TRIG_PAYLOAD selects it
+  // 16k+15:16k, or the super-cell field while the encoder's copy of TRIG_PAYLOAD selects it
   typedef struct packed {
     logic valid;
     logic present;
