@@ -11,6 +11,7 @@ rtl/encoder/bz_dense.sv
 rtl/encoder/bz_best_merge.sv
 rtl/encoder/bz_best_select.sv
 rtl/encoder/bz_best_choice.sv
+rtl/encoder/bz_super_cells.sv
 rtl/encoder/bz_encoder.sv
 rtl/encoder/bz_param_bank.sv
 rtl/encoder/bz_scorer.sv

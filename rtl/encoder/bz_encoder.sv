@@ -284,14 +284,16 @@ module bz_encoder
 
   assign hist_score_o = '{valid: score_valid, score: score};
 
-  // Own copy of TRIG_PAYLOAD, which picks the field of the alignment entry. With the latents
-  // selected the best-choice unit runs on, and nothing it reports is flagged or counted.
-  logic payload_q;
+  // Own copy of TRIG_PAYLOAD, which picks the field of the alignment entry. Both payload
+  // units run in every payload, and what an unselected unit reports is neither flagged nor
+  // counted.
+  logic [TrigPayloadWidth-1:0] payload_q;
   logic payload_mismatch;
   logic best_selected;
+  logic super_selected;
 
   bz_tmr_reg #(
-      .T         (logic),
+      .T         (logic [TrigPayloadWidth-1:0]),
       .ResetValue(PayloadLatents)
   ) u_payload (
       .clk_i     (clk_i),
@@ -303,6 +305,7 @@ module bz_encoder
   );
 
   assign best_selected = payload_q == PayloadBest;
+  assign super_selected = payload_q == PayloadSuper;
 
   // best-choice list
   bz_best_list_t best_list;
@@ -328,6 +331,27 @@ module bz_encoder
       .mismatch_o  (best_mismatch)
   );
 
+  // super cells
+  bz_super_field_t super_field;
+  logic super_field_error;
+  logic super_parity_hit;
+  logic super_mismatch;
+
+  bz_super_cells u_super (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .energy_i     (energy),
+      .dead_i       (energy_dead),
+      .quarter_i    (energy_quarter),
+      .valid_i      (energy_valid),
+      .link_half_i  (cfg_i.shape.link_half),
+      .take_i       (best_take),
+      .field_o      (super_field),
+      .field_error_o(super_field_error),
+      .parity_hit_o (super_parity_hit),
+      .mismatch_o   (super_mismatch)
+  );
+
   // Alignment delay. The result of a slot is written in cycle 18 and read in cycle 30, the
   // same phase, so three entries used in turn hold the three slots in between.
   result_t score_result;
@@ -340,11 +364,12 @@ module bz_encoder
   result_t request_result;
   logic request_error;
 
-  assign score_result = '{
-          latents: best_selected ? best_list : score_latents,
-          anomaly: anomaly,
-          esum: esum
-      };
+  always_comb begin
+    score_result = '{latents: score_latents, anomaly: anomaly, esum: esum};
+    if (best_selected) score_result.latents = best_list;
+    if (super_selected) score_result.latents = super_field;
+  end
+
   assign align_step = phase_q == PhaseScore;
 
   for (genvar i = 0; i < AlignEntries; i++) begin : g_align
@@ -487,6 +512,9 @@ module bz_encoder
     end
     if (score_valid && score_suspect) records_updated[EntryScore].suspect = 1'b1;
     if (best_take && best_selected && best_list_error) records_updated[EntryScore].suspect = 1'b1;
+    if (best_take && super_selected && super_field_error) begin
+      records_updated[EntryScore].suspect = 1'b1;
+    end
     if (decoder_suspect) records_updated[EntryDecoder].suspect = 1'b1;
     if (pair_hit) records_updated[EntryRequest].suspect = 1'b1;
 
@@ -559,10 +587,11 @@ module bz_encoder
     events_o = capture_events | conv_events | dense_events | scorer_events;
     events_o.parity_hit = events_o.parity_hit || (latents_valid && esum_held_error[esum_pointer_q]) ||
         pair_hit || (request && (request_error || anomaly_error)) ||
-        (best_selected && best_parity_hit);
+        (best_selected && best_parity_hit) || (super_selected && super_parity_hit);
     events_o.tmr_mismatch = events_o.tmr_mismatch || esum_pointer_mismatch ||
         align_pointer_mismatch || run_count_mismatch || records_mismatch || hit_mismatch ||
-        phase_mismatch || verdict_mismatch || payload_mismatch || best_mismatch;
+        phase_mismatch || verdict_mismatch || payload_mismatch || best_mismatch ||
+        super_mismatch;
   end
 
 `ifndef SYNTHESIS
@@ -640,25 +669,40 @@ module bz_encoder
       request |-> $past(hist_score_o.valid, ScoreToRequest));
   /* verilator lint_on TICKCOUNT */
 
-  // the request carries the field written in cycle 18, the latents or the list
+  // the request carries the field written in cycle 18, the latents, the list or the cells
   /* verilator lint_off TICKCOUNT */
   a_request_latents :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-      request && !request_error && $past(align_step && !best_selected, ScoreToRequest) |->
-      trig_req_o.latents == $past(score_latents, ScoreToRequest));
+      request && !request_error && $past(align_step && payload_q == PayloadLatents, ScoreToRequest)
+      |-> trig_req_o.latents == $past(score_latents, ScoreToRequest));
 
   a_request_best_list :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
       request && !request_error && $past(align_step && best_selected, ScoreToRequest) |->
       trig_req_o.latents == $past(best_list, ScoreToRequest));
 
+  a_request_super_field :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      request && !request_error && $past(align_step && super_selected, ScoreToRequest) |->
+      trig_req_o.latents == $past(super_field, ScoreToRequest));
+
   a_best_error_suspect :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
       request && $past(best_take && best_selected && best_list_error, ScoreToRequest) |->
       trig_req_o.suspect);
+
+  a_super_error_suspect :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      request && $past(best_take && super_selected && super_field_error, ScoreToRequest) |->
+      trig_req_o.suspect);
   /* verilator lint_on TICKCOUNT */
 
-  // TRIG_PAYLOAD is a setting, so the copy changes only in the configuration state
+  // TRIG_PAYLOAD is a setting, so the copy changes only in the configuration state, and the
+  // register file refuses the unused code
+  a_payload_legal :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      payload_q inside {PayloadLatents, PayloadBest, PayloadSuper});
+
   a_payload_in_configuration :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
       payload_q != $past(payload_q) && $past(rst_ni == 3'b111, 2) |-> !$past(cfg_i.run, 2));

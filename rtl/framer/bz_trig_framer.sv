@@ -276,10 +276,10 @@ module bz_trig_framer
       head.kind = trig_req_i.anomaly;
       tail.esum = trig_req_i.esum;
       tail.suspect = trig_req_i.suspect;
-      // The best-choice list is passed as it comes, entries 0 and 1 alone on the half link.
-      // Only the latents are packed, by a one-hot select over the widths in which a refused
-      // code leaves the field empty.
-      if (format_q.payload == PayloadBest) begin
+      // The best-choice list and the super cells are passed as they come, bits 31:0 alone on
+      // the half link. Only the latents are packed, by a one-hot select over the widths in
+      // which a refused code leaves the field empty.
+      if (format_q.payload inside {PayloadBest, PayloadSuper}) begin
         field = format_q.link_half ?
             PayloadWidth'(trig_req_i.latents[HalfPayloadWidth-1:0]) : trig_req_i.latents;
       end else begin
@@ -482,7 +482,8 @@ module bz_trig_framer
   // frame format
   a_format_legal :
   assert property (@(posedge clk_i) disable iff (!assert_rst_n)
-      format_q.latent_bits <= LatentBitsMaxCode);
+      format_q.latent_bits <= LatentBitsMaxCode &&
+      format_q.payload inside {PayloadLatents, PayloadBest, PayloadSuper});
 
   // SHAPE and TRIG_PAYLOAD take writes only while run is low, and the copy follows them a
   // cycle later. A grid recovery resets the copy in the run state. The copy then holds its
@@ -494,16 +495,16 @@ module bz_trig_framer
       (!$past(assert_rst_n, 2) && $past(assert_rst_n) && $past(format_q) == TrigFormatReset &&
       format_q == $past(assert_register_format)));
 
-  // latent field of a data frame
+  // latent field of a data frame, the list and the super cells passed alike
   a_best_full_unchanged :
   assert property (@(posedge clk_i) disable iff (!assert_rst_n)
-      trig_req_i.valid && data_frame && format_q.payload == PayloadBest && !format_q.link_half |->
-      field == trig_req_i.latents);
+      trig_req_i.valid && data_frame && format_q.payload != PayloadLatents &&
+      !format_q.link_half |-> field == trig_req_i.latents);
 
   a_best_half_low_entries :
   assert property (@(posedge clk_i) disable iff (!assert_rst_n)
-      trig_req_i.valid && data_frame && format_q.payload == PayloadBest && format_q.link_half |->
-      field == PayloadWidth'(trig_req_i.latents[HalfPayloadWidth-1:0]));
+      trig_req_i.valid && data_frame && format_q.payload != PayloadLatents &&
+      format_q.link_half |-> field == PayloadWidth'(trig_req_i.latents[HalfPayloadWidth-1:0]));
 
   a_half_field_narrow :
   assert property (@(posedge clk_i) disable iff (!assert_rst_n)

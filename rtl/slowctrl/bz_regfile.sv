@@ -290,6 +290,7 @@ module bz_regfile
   logic setting_write;
   logic latency_in_range;
   bz_shape_t shape_written;
+  logic [TrigPayloadWidth-1:0] payload_written;
   logic readback_start;
   space_addr_t readback_addr;
   logic load_start;
@@ -304,6 +305,7 @@ module bz_regfile
   assign latency_in_range = (wdata >= RegDataWidth'(LatencyMin))
       && (wdata <= RegDataWidth'(LatencyMax));
   assign shape_written = bz_shape_t'(ShapeWidth'({wdata, bus_q.staging}));
+  assign payload_written = wdata[TrigPayloadWidth-1:0];
   assign response_taken = ws_rsp_i.valid && (param_q.outstanding != '0);
   assign dec_response_taken = dec_ws_rsp_i.valid && (param_q.dec_outstanding != '0);
 
@@ -417,9 +419,16 @@ module bz_regfile
           if (!cfg_q.run) cfg_d.hist_setup = bz_hist_setup_t'(wdata[HistSetupWidth-1:0]);
         end
 
+        // the unused code 3 is refused for its value, and the payload in use stays
         RegTrigPayload: begin
           setting_write = 1'b1;
-          if (!cfg_q.run) cfg_d.trig_payload = wdata[0];
+          if (!cfg_q.run) begin
+            if (payload_written inside {PayloadLatents, PayloadBest, PayloadSuper}) begin
+              cfg_d.trig_payload = payload_written;
+            end else begin
+              bus_d.refused = 1'b1;
+            end
+          end
         end
 
         // bits 6:5 show state and ignore writes
@@ -833,8 +842,18 @@ module bz_regfile
 
   trig_payload_taken_in_configuration :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      write_valid && addr == RegTrigPayload && !cfg_q.run |=>
-      cfg_o.trig_payload == $past(wdata[0]) && !events_o.refused_write);
+      write_valid && addr == RegTrigPayload && !cfg_q.run && payload_written != '1 |=>
+      cfg_o.trig_payload == $past(payload_written) && !events_o.refused_write);
+
+  trig_payload_unused_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      write_valid && addr == RegTrigPayload && !cfg_q.run && payload_written == '1 |=>
+      events_o.refused_write && !events_o.shape_refused && !events_o.latency_refused &&
+      $stable(cfg_o.trig_payload));
+
+  trig_payload_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      cfg_o.trig_payload inside {PayloadLatents, PayloadBest, PayloadSuper});
 
   trig_payload_refused_in_run :
   assert property (@(posedge clk_i) disable iff (!rst_n)

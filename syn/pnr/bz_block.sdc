@@ -46,7 +46,7 @@ switch -glob $block {
     # the encoder selects the aligned result by its pointer and ORs parity errors into suspect
     set shared_inputs {trig_req_i*}
   }
-  bz_best_choice {
+  bz_best_choice - bz_super_cells {
     # capture selects the word's dead-mask bits by quarter, and the encoder decodes its phase
     set shared_inputs {dead_i* take_i}
   }

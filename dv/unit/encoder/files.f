@@ -14,5 +14,6 @@ rtl/encoder/bz_scorer.sv
 rtl/encoder/bz_best_merge.sv
 rtl/encoder/bz_best_select.sv
 rtl/encoder/bz_best_choice.sv
+rtl/encoder/bz_super_cells.sv
 rtl/encoder/bz_encoder.sv
 dv/unit/encoder/tb_encoder.sv

@@ -38,6 +38,10 @@ module tb_encoder;
     int shape;
     int width;
     logic [95:0] best;
+    logic [95:0] cells;
+    logic [95:0] codes;
+    bit cells_tied;
+    bit cells_empty;
   } expect_t;
 
   // what the decoder stand-in answers for a slot
@@ -183,6 +187,66 @@ module tb_encoder;
     return list;
   endfunction
 
+  // 8-bit code of a cell's sum: below 8 the sum, above it the exponent p - 2 over the three
+  // bits under the leading one at p
+  function automatic int sum_code(input longint sum);
+    int p;
+    if (sum < 8) return int'(sum);
+    p = 19;
+    while (!sum[p]) p--;
+    return ((p - 2) << 3) | int'((sum >> (p - 3)) & 7);
+  endfunction
+
+  // Super cell k = 2a + b covers rows 4a to 4a+3 and columns 4b to 4b+3. The full link takes
+  // its sum in bits 24k+19:24k and the position of its first highest energy in the four bits
+  // above, the half link the code of the sum in bits 8k+7:8k.
+  function automatic logic [95:0] super_field(input longint energy[NumChannels], input bit half);
+    logic [95:0] field;
+    field = '0;
+    for (int k = 0; k < 4; k++) begin
+      longint sum;
+      longint high;
+      int peak;
+      sum  = 0;
+      high = 0;
+      peak = 0;
+      for (int position = 0; position < 16; position++) begin
+        int c;
+        c = (4 * (k / 2) + position / 4) * GridSize + 4 * (k % 2) + position % 4;
+        sum += energy[c];
+        if (energy[c] > high) begin
+          high = energy[c];
+          peak = position;
+        end
+      end
+      if (half) field[8*k+:8] = 8'(sum_code(sum));
+      else field[24*k+:24] = {4'(peak), 20'(sum)};
+    end
+    return field;
+  endfunction
+
+  // a cell whose highest energy is above 0 and held by more than one channel
+  function automatic bit cells_tied(input longint energy[NumChannels]);
+    for (int k = 0; k < 4; k++) begin
+      longint high;
+      int count;
+      high  = 0;
+      count = 0;
+      for (int position = 0; position < 16; position++) begin
+        longint e;
+        e = energy[(4*(k/2)+position/4)*GridSize+4*(k%2)+position%4];
+        if (e > high) begin
+          high  = e;
+          count = 1;
+        end else if (e == high) begin
+          count++;
+        end
+      end
+      if (high > 0 && count > 1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // the whole chain from samples to the request fields
   function automatic expect_t model(input frame_t x);
     expect_t result;
@@ -206,6 +270,13 @@ module tb_encoder;
       own_act[c] = clamp(round_shift(energy * scale, cfg.act_shift), 0, 255);
     end
     result.best = best_list(live_energy);
+    result.cells = super_field(live_energy, 1'b0);
+    result.codes = super_field(live_energy, 1'b1);
+    result.cells_tied = cells_tied(live_energy);
+    result.cells_empty = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      if (result.cells[24*k+:20] == '0) result.cells_empty = 1'b1;
+    end
 
     // a masked channel takes the rounded mean of its live neighbors' own activations
     for (int c = 0; c < NumChannels; c++) begin
@@ -539,10 +610,24 @@ module tb_encoder;
     end
   end
 
-  // expected requests, the cycles with the run flag low and those with the list selected
+  // expected requests, the cycles with the run flag low, the payload of each cycle with
+  // another payload than the latents and the cycles on the half link
   expect_t expected[$];
   int run_low_cycles[$];
-  bit best_cycles[int];
+  logic [1:0] payload_cycles[int];
+  bit half_cycles[int];
+  int unsigned super_full = 0;
+  int unsigned super_half = 0;
+  int unsigned super_masked = 0;
+  int unsigned super_tied = 0;
+  int unsigned super_empty = 0;
+  int unsigned super_esum_checked = 0;
+  int super_upset = -1;
+  int super_off_upset = -1;
+  int best_off_upset = -1;
+  int unsigned super_upset_hits = 0;
+  int unsigned super_off_upset_hits = 0;
+  int unsigned best_off_upset_hits = 0;
   int unsigned best_compared = 0;
   int unsigned best_masked = 0;
   int unsigned best_short = 0;
@@ -636,9 +721,11 @@ module tb_encoder;
     endcase
   endfunction
 
-  // TRIG_PAYLOAD and DEAD_MASK as the register file changes them: the run flag low for one
-  // cycle, then the new values with the run flag high again, from the next slot's first word
-  task automatic set_payload_and_mask(input bit payload, input logic [NumChannels-1:0] mask);
+  // TRIG_PAYLOAD, DEAD_MASK and LINK_HALF as the register file changes them: the run flag
+  // low for one cycle, then the new values with the run flag high again, from the next
+  // slot's first word
+  task automatic set_payload_and_mask(input logic [1:0] payload, input logic [NumChannels-1:0] mask,
+                                      input bit half = 1'b0);
     model_dead_mask = mask;
     cfg.run = 1'b0;
     fork
@@ -647,6 +734,7 @@ module tb_encoder;
         cfg.run = 1'b1;
         cfg.trig_payload = payload;
         cfg.dead_mask = mask;
+        cfg.shape.link_half = half;
       end
     join_none
   endtask
@@ -656,7 +744,8 @@ module tb_encoder;
   // in the request cycle itself (cycle 30) must count and a separate block may run later.
   always @(posedge clk) begin
     if (!cfg.run) run_low_cycles.push_back(cycle);
-    if (cfg.trig_payload) best_cycles[cycle] = 1'b1;
+    if (cfg.trig_payload != '0) payload_cycles[cycle] = cfg.trig_payload;
+    if (cfg.shape.link_half) half_cycles[cycle] = 1'b1;
     if (trig_req.valid) begin
       requests++;
       if (!hist_scores.exists(slot_of(cycle, RequestCycle))) begin
@@ -671,7 +760,8 @@ module tb_encoder;
         bit suspect;
         bit suspect_known;
         bit unsync_only;
-        bit best;
+        logic [1:0] payload;
+        bit half;
         logic [NumLatents*LatentWidth-1:0] latents;
         bit [NumThresholds-1:0] expected_anomaly;
         item  = expected.pop_front();
@@ -701,6 +791,11 @@ module tb_encoder;
         // the lists held by the best-choice unit at an upset are those of the next three takes,
         // and with the latents selected the unit flags nothing
         if (best_upset >= 0 && word3 + 18 >= best_upset && word3 + 18 <= best_upset + 11) begin
+          suspect = 1'b1;
+        end
+        // the super-cell unit holds a field from cycle 7 to its take in cycle 18 in three
+        // entries, so an upset of all three flags the slots of the next three takes
+        if (super_upset >= 0 && word3 + 18 >= super_upset && word3 + 18 <= super_upset + 11) begin
           suspect = 1'b1;
         end
         if (esum_upset >= 0 && esum_upset > word3 + 6 && esum_upset <= word3 + 13) suspect = 1'b1;
@@ -750,10 +845,33 @@ module tb_encoder;
           end
           scores_seen.push_back(item.score);
 
-          // the encoder's copy takes TRIG_PAYLOAD in cycle 17 and selects with it in cycle 18,
-          // and with the list selected the latents are checked at the decoder's input
-          best = best_cycles.exists(word3 + 17);
-          if (best) begin
+          // The encoder's copy takes TRIG_PAYLOAD in cycle 17 and selects with it in cycle 18,
+          // and with the list or the cells selected the latents are checked at the decoder's
+          // input. The super-cell unit's copy of LINK_HALF forms the field in cycle 6 with the
+          // value of cycle 5.
+          payload = payload_cycles.exists(word3 + 17) ? payload_cycles[word3+17] : 2'd0;
+          half = half_cycles.exists(word3 + 5);
+          if (payload == 2'd2) begin
+            check(trig_req.latents == (half ? item.codes : item.cells), $sformatf(
+                  "slot %0d super cells %h on the %s link, expected %h", item.slot,
+                  trig_req.latents, half ? "half" : "full", half ? item.codes : item.cells));
+            if (half) super_half++;
+            else super_full++;
+            if (cfg.dead_mask != '0) super_masked++;
+            if (item.cells_tied) super_tied++;
+            if (item.cells_empty) super_empty++;
+            // the four sums against the frame's energy sum
+            if (!half) begin
+              longint total;
+              total = 0;
+              for (int k = 0; k < 4; k++) total += longint'(trig_req.latents[24*k+:20]);
+              check(longint'(trig_req.esum) == clamp(total >> cfg.esum_shift, 0, 1023), $sformatf(
+                    "slot %0d super-cell sums %0d against the energy sum %0d", item.slot, total,
+                    trig_req.esum));
+              super_esum_checked++;
+            end
+            latents = latents_seen[item.slot];
+          end else if (payload == 2'd1) begin
             check(trig_req.latents == item.best, $sformatf(
                   "slot %0d best-choice list %h, expected %h", item.slot, trig_req.latents,
                   item.best));
@@ -826,6 +944,18 @@ module tb_encoder;
         cycle <= best_upset + 12) begin
       best_upset_hits++;
     end
+    if (events.parity_hit && super_upset >= 0 && cycle >= super_upset &&
+        cycle <= super_upset + 12) begin
+      super_upset_hits++;
+    end
+    if (events.parity_hit && super_off_upset >= 0 && cycle >= super_off_upset &&
+        cycle <= super_off_upset + 12) begin
+      super_off_upset_hits++;
+    end
+    if (events.parity_hit && best_off_upset >= 0 && cycle >= best_off_upset &&
+        cycle <= best_off_upset + 12) begin
+      best_off_upset_hits++;
+    end
     if (events.parity_hit && latents_upset >= 0 && cycle >= latents_upset &&
         cycle <= latents_upset + 16) begin
       latents_upset_hits++;
@@ -837,6 +967,14 @@ module tb_encoder;
     u_encoder.u_best.g_hold[0].u_hold_reg.data_q[3] ^= 1'b1;
     u_encoder.u_best.g_hold[1].u_hold_reg.data_q[40] ^= 1'b1;
     u_encoder.u_best.g_hold[2].u_hold_reg.data_q[90] ^= 1'b1;
+    at = cycle;
+  endtask
+
+  // one bit of every hold entry of the super-cell unit
+  task automatic upset_super_hold(output int at);
+    u_encoder.u_super.g_hold[0].u_hold_reg.data_q[5] ^= 1'b1;
+    u_encoder.u_super.g_hold[1].u_hold_reg.data_q[37] ^= 1'b1;
+    u_encoder.u_super.g_hold[2].u_hold_reg.data_q[95] ^= 1'b1;
     at = cycle;
   endtask
 
@@ -1216,7 +1354,7 @@ module tb_encoder;
 
     // Best-choice list, first with every channel live, then with 18 channels masked (corners,
     // edges, channel 27 with its four neighbors masked), then the latents again under the mask
-    set_payload_and_mask(1'b1, '0);
+    set_payload_and_mask(2'd1, '0);
     fork
       begin
         repeat (61) @(negedge clk);
@@ -1224,9 +1362,9 @@ module tb_encoder;
       end
     join_none
     for (int s = 0; s < 30; s++) send_slot(SlotFrame, best_frame(s));
-    set_payload_and_mask(1'b1, 64'h9104_2088_1D08_428B);
+    set_payload_and_mask(2'd1, 64'h9104_2088_1D08_428B);
     for (int s = 0; s < 30; s++) send_slot(SlotFrame, best_frame(s));
-    set_payload_and_mask(1'b0, 64'h9104_2088_1D08_428B);
+    set_payload_and_mask(2'd0, 64'h9104_2088_1D08_428B);
     fork
       begin
         repeat (45) @(negedge clk);
@@ -1234,7 +1372,40 @@ module tb_encoder;
       end
     join_none
     for (int s = 0; s < 20; s++) send_slot(SlotFrame, random_frame(50));
-    set_payload_and_mask(1'b0, '0);
+
+    // Super cells on the full and the half link, then under the mask on both. With the cells
+    // selected an upset of the super-cell unit's hold entries flags its slots and counts, one
+    // of the best-choice unit's does neither. With the list selected an upset of the
+    // super-cell unit's entries does neither.
+    set_payload_and_mask(2'd2, '0, 1'b0);
+    fork
+      begin
+        repeat (61) @(negedge clk);
+        upset_super_hold(super_upset);
+      end
+    join_none
+    for (int s = 0; s < 24; s++) send_slot(SlotFrame, best_frame(s));
+    set_payload_and_mask(2'd2, '0, 1'b1);
+    for (int s = 0; s < 24; s++) send_slot(SlotFrame, best_frame(s));
+    set_payload_and_mask(2'd2, 64'h9104_2088_1D08_428B, 1'b1);
+    fork
+      begin
+        repeat (45) @(negedge clk);
+        upset_best_hold(best_off_upset);
+      end
+    join_none
+    for (int s = 0; s < 20; s++) send_slot(SlotFrame, best_frame(s));
+    set_payload_and_mask(2'd2, 64'h9104_2088_1D08_428B, 1'b0);
+    for (int s = 0; s < 20; s++) send_slot(SlotFrame, best_frame(s + 1));
+    set_payload_and_mask(2'd1, '0, 1'b1);
+    fork
+      begin
+        repeat (53) @(negedge clk);
+        upset_super_hold(super_off_upset);
+      end
+    join_none
+    for (int s = 0; s < 16; s++) send_slot(SlotFrame, best_frame(s));
+    set_payload_and_mask(2'd0, '0);
 
     // Grid reset with frames in flight, then frames again from the relock. The working words
     // stay, so the frames match the model. Two copies of a side-band present bit are cleared for
@@ -1289,6 +1460,16 @@ module tb_encoder;
     check(best_upset >= 0 && best_upset_hits > 0 && latents_upset >= 0 && latents_upset_hits == 0,
           $sformatf("best-choice upsets: %0d parity hits with the list, %0d with the latents",
                     best_upset_hits, latents_upset_hits));
+    check(super_upset >= 0 && super_upset_hits > 0 && super_off_upset >= 0 &&
+            super_off_upset_hits == 0 && best_off_upset >= 0 && best_off_upset_hits == 0,
+          $sformatf("super-cell upsets: %0d parity hits with the cells, %0d with the list, %s %0d",
+                    super_upset_hits, super_off_upset_hits,
+                    "best-choice hits with the cells", best_off_upset_hits));
+    check(super_full >= 20 && super_half >= 20 && super_masked >= 10 && super_tied >= 4 &&
+            super_empty >= 4 && super_esum_checked == super_full, $sformatf(
+          "super cells compared %0d full, %0d half, %0d masked, %0d tied, %0d empty, %s %0d",
+          super_full, super_half, super_masked, super_tied, super_empty, "sums checked",
+          super_esum_checked));
     check(best_compared >= 40 && best_masked >= 20 && best_short >= 4 && best_tied >= 8 &&
             latents_masked >= 8, $sformatf(
           "best-choice lists compared %0d, %0d masked, %0d short, %0d tied, %s %0d",
@@ -1315,6 +1496,11 @@ module tb_encoder;
     $display("best-choice lists compared %0d (%0d masked, %0d short, %0d tied), %s %0d",
              best_compared, best_masked, best_short, best_tied, "latents under the mask",
              latents_masked);
+    $display("upsets: super-cell hold entries in cycles %0d and %0d, parity hits %0d and %0d, %s %0d",
+             super_upset, super_off_upset, super_upset_hits, super_off_upset_hits,
+             "best-choice entries with the cells", best_off_upset_hits);
+    $display("super cells compared %0d full, %0d half (%0d masked, %0d tied, %0d empty)",
+             super_full, super_half, super_masked, super_tied, super_empty);
     foreach (shape_compared[i]) $display("shape %0d: %0d frames compared", i, shape_compared[i]);
     $display("requests %0d, frames compared %0d, suspect %0d, checks %0d, errors %0d", requests,
              present_checked, suspect_seen, checks, errors);

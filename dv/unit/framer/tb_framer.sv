@@ -12,6 +12,7 @@ module tb_framer;
   localparam logic [31:0] HalfAlignBits = 32'hBCBC_BCBC;
   localparam int unsigned FormatSlots = 40;
   localparam int unsigned MixedSlots = 2500;
+  localparam int unsigned FormatBits = $bits(bz_trig_format_t);
 
   typedef enum int {
     KindData,
@@ -33,6 +34,7 @@ module tb_framer;
     int prbs_index;
     int prbs_offset;
     bit half;
+    logic [1:0] payload;
     bit best;
     int width;
     int count;
@@ -69,8 +71,9 @@ module tb_framer;
   int unsigned saturated_min[2][5];
   int unsigned format_changes = 0;
   int unsigned format_upsets = 0;
-  bit format_copy_hit[3][5];
+  bit format_copy_hit[3][FormatBits];
   int unsigned best_frames[2];
+  int unsigned super_frames[2];
   int unsigned payload_changes = 0;
   int unsigned boundary_cases = 0;
   int unsigned prbs_link_changes = 0;
@@ -216,9 +219,9 @@ module tb_framer;
   bz_shape_t shape_previous = ShapeReset;
   bz_shape_t shape_changes[int];
   bz_shape_t expected_shape[int];
-  bit payload_previous = 1'b0;
-  bit payload_set[int];
-  bit expected_payload[int];
+  logic [1:0] payload_previous = 2'd0;
+  logic [1:0] payload_set[int];
+  logic [1:0] expected_payload[int];
   int format_change_rate = 0;
   int prbs_offset_next = 0;
   bit prbs_last_half = 1'b0;
@@ -313,6 +316,20 @@ module tb_framer;
     return list;
   endfunction
 
+  // Four super cells of random peaks and sums, or four codes with 0 above them as the
+  // encoder forms them for the half link. The framer passes both as they come, so a field
+  // of either kind on either link must reach the frame unchanged.
+  function automatic logic [95:0] draw_cells();
+    logic [95:0] cells;
+    if ($urandom_range(0, 1) == 0) begin
+      cells = {$urandom, $urandom, $urandom};
+    end else begin
+      cells = '0;
+      for (int k = 0; k < 4; k++) cells[8*k+:8] = 8'($urandom_range(0, 8'h8F));
+    end
+    return cells;
+  endfunction
+
   task automatic issue_request(input int slot);
     frame_info_t info;
     int t;
@@ -324,7 +341,8 @@ module tb_framer;
     info.half = shape_previous.link_half;
     info.width = 6 - int'(shape_previous.latent_bits);
     info.count = int'(shape_previous.latents) + 1;
-    info.best = payload_previous;
+    info.payload = payload_previous;
+    info.best = payload_previous != 2'd0;
     t = cycle;
     if (expected_shape.exists(t)) begin
       check(shape_previous == expected_shape[t], $sformatf("directed format of slot %0d", slot));
@@ -337,7 +355,11 @@ module tb_framer;
       expected_payload.delete(t);
       boundary_cases++;
     end
-    req.latents = info.best ? draw_list() : draw_latents(info.width, info.count, latent_mode);
+    case (info.payload)
+      2'd0: req.latents = draw_latents(info.width, info.count, latent_mode);
+      2'd1: req.latents = draw_list();
+      default: req.latents = draw_cells();
+    endcase
     req.esum = EsumWidth'($urandom);
     req.suspect = $urandom_range(0, 3) == 0;
     throttle = 1'($urandom);
@@ -410,7 +432,7 @@ module tb_framer;
       cfg.shape = random_shape();
       format_changes++;
       if ($urandom_range(0, 1) == 0) begin
-        cfg.trig_payload = !cfg.trig_payload;
+        cfg.trig_payload = 2'((cfg.trig_payload + $urandom_range(1, 2)) % 3);
         payload_changes++;
       end
     end
@@ -424,7 +446,7 @@ module tb_framer;
     @(negedge clk);
     if (running && format_upset_plan.size() > 0 && request_cycle(int'(cycle))) begin
       #1;
-      upset_format(format_upset_plan[0] / 5, format_upset_plan[0] % 5);
+      upset_format(format_upset_plan[0] / FormatBits, format_upset_plan[0] % FormatBits);
       void'(format_upset_plan.pop_front());
     end
     if (running && directed_upsets.size() > 0 && next_word_index() == directed_upsets[0] / 3) begin
@@ -611,8 +633,10 @@ module tb_framer;
         endcase
       end
     end
-    if (info.kind == KindData && info.best) begin
+    if (info.kind == KindData && info.payload == 2'd1) begin
       best_frames[info.half]++;
+    end else if (info.kind == KindData && info.payload == 2'd2) begin
+      super_frames[info.half]++;
     end else if (info.kind == KindData) begin
       format_frames[info.half][code]++;
       if (info.count == most_latents(info.half, info.width)) limit_frames[info.half][code]++;
@@ -734,27 +758,28 @@ module tb_framer;
   endtask
 
   // A TRIG_PAYLOAD change next to a request cycle c, in the same four ways as a SHAPE change
-  task automatic payload_boundary(input int kind, input bit old_payload);
+  task automatic payload_boundary(input int kind, input logic [1:0] old_payload,
+                                  input logic [1:0] new_payload);
     int c;
     cfg.trig_payload = old_payload;
     c = int'(cycle) + 12;
     while (!request_cycle(c)) c++;
     case (kind)
       0: begin
-        payload_set[c] = !old_payload;
+        payload_set[c] = new_payload;
         expected_payload[c] = old_payload;
       end
       1: begin
-        payload_set[c-1] = !old_payload;
-        expected_payload[c] = !old_payload;
+        payload_set[c-1] = new_payload;
+        expected_payload[c] = new_payload;
       end
       2: begin
-        payload_set[c-1] = !old_payload;
+        payload_set[c-1] = new_payload;
         payload_set[c] = old_payload;
-        expected_payload[c] = !old_payload;
+        expected_payload[c] = new_payload;
       end
       default: begin
-        payload_set[c-2] = !old_payload;
+        payload_set[c-2] = new_payload;
         payload_set[c-1] = old_payload;
         expected_payload[c] = old_payload;
       end
@@ -857,16 +882,18 @@ module tb_framer;
       end
     end
 
-    // the best-choice list on both links, whatever the latent width and count, with a
-    // training in each
-    cfg.trig_payload = 1'b1;
-    for (int half = 0; half < 2; half++) begin
-      automatic int width = $urandom_range(2, 6);
-      cfg.shape = format_shape(1'(half), width, $urandom_range(1, most_latents(1'(half), width)));
-      planned_resets[current_slot()+1] = 1'b1;
-      run_slots(FormatSlots);
+    // the best-choice list and the super cells on both links, whatever the latent width and
+    // count, with a training in each
+    for (int payload = 1; payload <= 2; payload++) begin
+      cfg.trig_payload = 2'(payload);
+      for (int half = 0; half < 2; half++) begin
+        automatic int width = $urandom_range(2, 6);
+        cfg.shape = format_shape(1'(half), width, $urandom_range(1, most_latents(1'(half), width)));
+        planned_resets[current_slot()+1] = 1'b1;
+        run_slots(FormatSlots);
+      end
     end
-    cfg.trig_payload = 1'b0;
+    cfg.trig_payload = 2'd0;
 
     // half-link training, restarted in alignment and in prbs
     hard_reset();
@@ -902,20 +929,24 @@ module tb_framer;
     end
     for (int kind = 0; kind < 4; kind++) begin
       cfg.shape = format_shape(1'b0, 4, 16);
-      payload_boundary(kind, 1'b0);
-      payload_boundary(kind, 1'b1);
+      payload_boundary(kind, 2'd0, 2'd1);
+      payload_boundary(kind, 2'd1, 2'd0);
+      payload_boundary(kind, 2'd0, 2'd2);
+      payload_boundary(kind, 2'd2, 2'd1);
       cfg.shape = format_shape(1'b1, 2, 16);
-      payload_boundary(kind, 1'b0);
-      payload_boundary(kind, 1'b1);
+      payload_boundary(kind, 2'd0, 2'd1);
+      payload_boundary(kind, 2'd1, 2'd0);
+      payload_boundary(kind, 2'd2, 2'd0);
+      payload_boundary(kind, 2'd1, 2'd2);
     end
-    cfg.trig_payload = 1'b0;
-    check(boundary_cases == 24, $sformatf("%0d format boundaries seen", boundary_cases));
+    cfg.trig_payload = 2'd0;
+    check(boundary_cases == 40, $sformatf("%0d format boundaries seen", boundary_cases));
 
     // every bit of every copy of the format copy, flipped in a request cycle
     cfg.shape = format_shape(1'b1, 3, 10);
     run_slots(4);
     for (int copy = 0; copy < 3; copy++) begin
-      for (int b = 0; b < 5; b++) format_upset_plan.push_back(5 * copy + b);
+      for (int b = 0; b < FormatBits; b++) format_upset_plan.push_back(FormatBits * copy + b);
     end
     run_slots(20);
     check(format_upset_plan.size() == 0, "format upsets left over");
@@ -980,14 +1011,15 @@ module tb_framer;
              prbs_link_changes, format_upsets);
     $display("best-choice data frames %0d full, %0d half, payload changes %0d", best_frames[0],
              best_frames[1], payload_changes);
+    $display("super-cell data frames %0d full, %0d half", super_frames[0], super_frames[1]);
     $display("checks %0d, word upsets %0d, output upsets %0d, tmr upsets %0d, errors %0d", checks,
              word_upsets, out_upsets, tmr_upsets, errors);
     if (errors == 0 && kind_count[KindData] > 500 && kind_count[KindIdle] > 100 &&
         kind_count[KindPrbs] > 100 && word_upsets > 0 && out_upsets > 0 && tmr_upsets > 0 &&
         half_count[KindData] > 500 && half_count[KindIdle] > 100 && half_count[KindAlign] > 50 &&
         half_count[KindPrbs] > 100 && format_changes > 100 && prbs_link_changes > 0 &&
-        format_upsets >= 15 && best_frames[0] > 100 && best_frames[1] > 100 &&
-        payload_changes > 50) begin
+        format_upsets >= 3 * FormatBits && best_frames[0] > 100 && best_frames[1] > 100 &&
+        super_frames[0] > 100 && super_frames[1] > 100 && payload_changes > 50) begin
       $display("TEST PASSED");
       $finish;
     end else begin

@@ -30,7 +30,7 @@ module tb_slowctrl;
       dead_mask: '0,
       hist_setup: 7'h40,
       watchdog: 5'h1F,
-      trig_payload: 1'b0
+      trig_payload: 2'd0
   };
   localparam int unsigned Rates[3] = '{100, 400, 1000};
   localparam logic [6:0] OtherAddrs[5] = '{7'h48, 7'h4C, 7'h4F, 7'h50, 7'h2D};
@@ -377,7 +377,7 @@ module tb_slowctrl;
     logic [23:0] snapshot;
     logic [6:0] hist_setup;
     logic [4:0] watchdog;
-    bit trig_payload;
+    logic [1:0] trig_payload;
     bit ws_waiting;
     bit dec_ws_waiting;
     int unsigned hist_swaps;
@@ -567,7 +567,7 @@ module tb_slowctrl;
     end
     case (addr)
       8'h00: value = 8'hB2;
-      8'h01: value = 8'h08;
+      8'h01: value = 8'h09;
       8'h02: value = {7'b0, model.run_request};
       8'h03:
       value = {
@@ -600,7 +600,7 @@ module tb_slowctrl;
       8'h65: value = {6'b0, model.sticky[25:24]};
       8'h6E: value = {1'b0, |wd_status.restoring, wd_status.unsync, model.watchdog};
       8'h6F: value = hist_seq;
-      8'hF4: value = {7'b0, model.trig_payload};
+      8'hF4: value = {6'b0, model.trig_payload};
       default: value = 0;
     endcase
     return value;
@@ -658,8 +658,8 @@ module tb_slowctrl;
         else model.watchdog = data[4:0];
       end
       8'hF4: begin
-        if (model.run) model_refuse(0);
-        else model.trig_payload = data[0];
+        if (model.run || data[1:0] == 2'd3) model_refuse(0);
+        else model.trig_payload = data[1:0];
       end
       8'h63: if (data[0]) model.hist_swaps++;
       8'h0E, 8'h10, 8'h14, 8'h16, 8'h52: model.staging = data;
@@ -1213,8 +1213,8 @@ module tb_slowctrl;
     check(cfg == CfgReset, "cfg_o reset values");
     check(cfg.shape == ShapeReset, "SHAPE reset value");
     check(cfg.hist_setup == 7'h40 && HistSetupReset == 7'h40, "HIST_SETUP reset value");
-    check(VersionValue == 8'h08, "VERSION of the register map");
-    check(cfg.trig_payload == 1'b0, "TRIG_PAYLOAD reset value");
+    check(VersionValue == 8'h09, "VERSION of the register map");
+    check(cfg.trig_payload == 2'd0, "TRIG_PAYLOAD reset value");
     check(cfg.watchdog == 5'h1F, "WATCHDOG reset value");
 
     // every register at every rate
@@ -1641,43 +1641,71 @@ module tb_slowctrl;
       reg_read(8'h04, 4);
     end
 
-    // TRIG_PAYLOAD is a one-bit setting, bits 7:1 ignored and read as 0
+    // TRIG_PAYLOAD takes 0 to 2 in bits 1:0, ignores bits 7:2 and reads them as 0, and
+    // refuses 3 in the configuration state with REFUSED alone
     $display("test: trigger payload");
     begin
-      logic [7:0] values[4];
+      logic [7:0] values[9];
+      logic [1:0] held;
       int unsigned refused_before;
+      int unsigned refusals;
 
-      values = '{8'h01, 8'hFE, 8'hFF, 8'h00};
+      values = '{8'h01, 8'h02, 8'hFE, 8'h03, 8'h00, 8'hFF, 8'hFD, 8'h7B, 8'h00};
+      held = 2'd0;
+      refusals = 0;
       foreach (values[i]) begin
         refused_before = counters[CntRefusedWrites];
+        reg_write(8'h04, {8'hFF, 8'hFF, 8'h00, 8'h1F});
         reg_write(8'hF4, {values[i]});
-        check(cfg.trig_payload == values[i][0], $sformatf(
-              "TRIG_PAYLOAD holds %0d after writing %02h", cfg.trig_payload, values[i]));
-        check(counters[CntRefusedWrites] == refused_before,
-              "TRIG_PAYLOAD write counted as refused");
+        if (values[i][1:0] == 2'd3) begin
+          refusals++;
+          check(cfg.trig_payload == held, $sformatf(
+                "TRIG_PAYLOAD holds %0d after the refused write of %02h, expected %0d",
+                cfg.trig_payload, values[i], held));
+          check(counters[CntRefusedWrites] == refused_before + 1, $sformatf(
+                "TRIG_PAYLOAD write of %02h: REFUSED_WRITES %0d, expected %0d", values[i],
+                counters[CntRefusedWrites], refused_before + 1));
+          check(sticky[StickyRefused] && !sticky[StickyShapeRefused] &&
+                  !sticky[StickyLatencyRefused], $sformatf(
+                "TRIG_PAYLOAD write of %02h: REFUSED alone expected", values[i]));
+        end else begin
+          held = values[i][1:0];
+          check(cfg.trig_payload == held, $sformatf(
+                "TRIG_PAYLOAD holds %0d after writing %02h", cfg.trig_payload, values[i]));
+          check(counters[CntRefusedWrites] == refused_before, $sformatf(
+                "TRIG_PAYLOAD write of %02h counted as refused", values[i]));
+          check(!sticky[StickyRefused], $sformatf(
+                "TRIG_PAYLOAD write of %02h set REFUSED", values[i]));
+        end
         reg_read(8'hF4, 1);
+        reg_read(8'h20 + 2 * CntRefusedWrites, 2);
       end
+      check(refusals == 3, $sformatf("%0d refused TRIG_PAYLOAD writes made", refusals));
       reg_read(8'hF2, 5);
 
-      // refused in the run state with REFUSED alone, from either value
+      // refused in the run state with REFUSED alone, from the super cells and whatever the
+      // value, 3 included
       reg_write(8'h04, {8'hFF, 8'hFF, 8'h00, 8'h1F});
-      reg_write(8'hF4, {8'h01});
+      reg_write(8'hF4, {8'h02});
       reg_write(8'h02, {8'h01});
       wait_cycles(4);
       check(cfg.run, "run state not entered for the TRIG_PAYLOAD writes");
-      refused_before = counters[CntRefusedWrites];
-      reg_write(8'hF4, {8'h00});
-      check(cfg.trig_payload == 1'b1, "TRIG_PAYLOAD written in the run state");
-      check(counters[CntRefusedWrites] == refused_before + 1, $sformatf(
-            "TRIG_PAYLOAD in the run state: REFUSED_WRITES %0d, expected %0d",
-            counters[CntRefusedWrites], refused_before + 1));
+      for (int i = 0; i < 5; i++) begin
+        refused_before = counters[CntRefusedWrites];
+        reg_write(8'hF4, {values[i]});
+        check(cfg.trig_payload == 2'd2, $sformatf(
+              "TRIG_PAYLOAD write of %02h taken in the run state", values[i]));
+        check(counters[CntRefusedWrites] == refused_before + 1, $sformatf(
+              "TRIG_PAYLOAD in the run state: REFUSED_WRITES %0d, expected %0d",
+              counters[CntRefusedWrites], refused_before + 1));
+      end
       check(sticky[StickyRefused] && !sticky[StickyShapeRefused] && !sticky[StickyLatencyRefused],
             "TRIG_PAYLOAD in the run state: REFUSED alone expected");
       reg_read(8'hF4, 1);
       reg_read(8'h20 + 2 * CntRefusedWrites, 2);
       reg_write(8'h02, {8'h00});
       reg_write(8'hF4, {8'h00});
-      check(cfg.trig_payload == 1'b0, "TRIG_PAYLOAD not written back to 0");
+      check(cfg.trig_payload == 2'd0, "TRIG_PAYLOAD not written back to 0");
       reg_read(8'h04, 4);
     end
 
