@@ -18,13 +18,17 @@ Module                 Contents
 ``bz_timing``          phase counter and lock, fast-command decode and actions, crossing
                        and period counters, slot index and count, snapshot
 ``bz_encoder``         ``bz_capture``, ``bz_conv``, ``bz_dense``, ``bz_scorer``,
-                       ``bz_best_choice``, the triplicated side-band, the alignment delay,
-                       the payload select and the anomaly-bit registers
+                       ``bz_best_choice``, ``bz_super_cells``, the triplicated side-band,
+                       the alignment delay, the payload select and the anomaly-bit
+                       registers
 ``bz_decoder``         ``bz_dec_dense``, ``bz_dec_tconv``, ``bz_dec_act_delay`` and
                        ``bz_dec_error``, see `Decoder`_
 ``bz_best_choice``     best-choice list: energy codes, ``bz_best_select`` (word order and
                        merge into the slot's list, each merge a ``bz_best_merge``) and the
                        hold chain, see `Best-choice unit`_
+``bz_super_cells``     super cells: sums and peaks of the half cells of each word, the
+                       cells, the half-link codes and the held field, see
+                       `Super-cell unit`_
 ``bz_param_bank``      working parameter words with parity, placed inside each consumer
 ``bz_weight_store``    golden SRAM, sweep, priority queue, marks, load and readback, in
                        two instances: ``u_store`` for the encoder's words and
@@ -149,8 +153,10 @@ activations of word q, capture to conv     c_q + 5
 convolution outputs of row q, to dense     c_q + 8
 latents, dense to scorer                   13
 energies of word q, capture to ``u_best``  c_q + 2
+energies of word q to ``u_super``          c_q + 2
 score, distance bits and energy sum        18
 ``u_best`` list into the alignment entry   18
+``u_super`` field to the alignment entry   18
 ``bz_dec_latents_t`` to the decoder        13
 ``bz_dec_act_t`` of word q to the decoder  c_q + 5
 ``bz_dec_rsp_t`` from the decoder, err     28
@@ -185,24 +191,28 @@ no response in cycle 28, marks the slot suspect. While it is disabled, the recon
 are taken as zero and the decoder's suspect is ignored.
 
 The alignment entry written in cycle 18 holds the slot's latent field, distance bits
-and energy sum. The latent field is either the scorer's latents or the list of the
-best-choice unit ``u_encoder.u_best``, which hands over the slot's list while
-``take_i`` is high in cycle 18. The select is the encoder's own ``bz_tmr_reg`` copy
-of TRIG_PAYLOAD, ``u_encoder.u_payload``, loaded from ``cfg_i.trig_payload`` in every
-cycle. The list has the width of the latents, entry k in bits 16k+15:16k, so the
-alignment entries, the request and their parity are the same in both payloads. The
-decoder, the scorer and the histogram take the latents in both payloads.
+and energy sum. The latent field is the scorer's latents, the list of the
+best-choice unit ``u_encoder.u_best`` or the field of the super-cell unit
+``u_encoder.u_super``. Both units hand over the slot's result while ``take_i`` is
+high in cycle 18. The three-way select is the encoder's own two-bit ``bz_tmr_reg``
+copy of TRIG_PAYLOAD, ``u_encoder.u_payload``, loaded from ``cfg_i.trig_payload`` in
+every cycle. A value of 3, which only a double upset of the copy can give, selects
+the latents. The list and the super-cell field have the width of the
+latents, so the alignment entries, the request and their parity are the same in
+every payload. The decoder, the scorer and the histogram take the latents in every
+payload.
 
-The unit reads capture's energy registers through the ports ``energy_o``,
+Both units read capture's energy registers through the ports ``energy_o``,
 ``energy_dead_o``, ``energy_quarter_o`` and ``energy_valid_o`` of ``bz_capture``,
 which carry word q in c_q + 2 with the word's lanes masked by capture's copy of
-DEAD_MASK. It runs in both payloads, but its reports count only while ``u_payload``
-selects the list. Then a parity hit on any of its registers (``parity_hit_o``) counts
-in PARITY_HITS, and a hit on a register while it held the slot's data
-(``list_error_o`` with ``take_i``) marks side-band entry 5, which holds the slot in
-cycle 18, like a suspect score. With the latents selected nothing from the unit is
-flagged or counted. A mismatch between the copies of ``u_payload`` or of a
-triplicated register of the unit counts in TMR_CORRECTED in both payloads.
+DEAD_MASK. They run in every payload, but the reports of each count only while
+``u_payload`` selects its payload. Then a parity hit on any of its registers
+(``parity_hit_o``) counts in PARITY_HITS, and a hit on a register while it held the
+slot's data (``list_error_o`` or ``field_error_o`` with ``take_i``) marks side-band
+entry 5, which holds the slot in cycle 18, like a suspect score. With another payload
+selected nothing from the unit is flagged or counted. A mismatch between the copies of
+``u_payload`` or of a triplicated register of either unit counts in TMR_CORRECTED in
+every payload.
 
 Capture and dead-channel mask
 -----------------------------
@@ -502,7 +512,7 @@ Best-choice unit
 ----------------
 
 ``bz_best_choice`` (``u_encoder.u_best``) forms the best-choice list of every slot in
-both payloads. It turns the 16 energies of each word into codes with ``best_code``,
+every payload. It turns the 16 energies of each word into codes with ``best_code``,
 orders the word in ``bz_best_select`` (``u_best.u_select``), merges it into the slot's
 running list and holds the final list until the encoder takes it in cycle 18. The key
 of channel c is {code, 63 - c}, so two channels never tie.
@@ -606,7 +616,7 @@ cycle 6. The events that could break the rule leave it intact:
   The takes before slot 0's take belong to no slot, find ``g_hold[2]`` empty and give
   no frame.
 - The store, readout and I2C recoveries reset neither the grid nor the encoder.
-- The unit runs in both payloads, so a change of TRIG_PAYLOAD changes only the field
+- The unit runs in every payload, so a change of TRIG_PAYLOAD changes only the field
   that the encoder takes in cycle 18.
 - Capture and this unit do not read SHAPE, whose fields include LINK_HALF and
   LATENT_BITS. DEAD_MASK sets the codes of masked lanes to 0 and keeps the word, and the
@@ -645,6 +655,136 @@ the cycle of the take. Checking the hold entries as the chain moves, not in ever
 they hold a list, counts an upset once and keeps ``take_i`` off ``parity_hit_o``.
 ``u_hold_ctl`` keeps entries that never held a list, as after reset, from reporting.
 The taken entry's valid bit falls at a take without a move.
+
+Super-cell unit
+---------------
+
+``bz_super_cells`` (``u_encoder.u_super``) forms the super-cell field of every slot in
+every payload. Word q holds rows 2q and 2q + 1, so it carries the upper or the lower
+half of two cells. Lanes 0 to 3 and 8 to 11 belong to the left cell and lanes 4 to 7
+and 12 to 15 to the right one, and words 0 and 1 give cells 0 and 1, words 2 and 3
+cells 2 and 3. The word's energies are registered first in ``u_energy_reg``, with
+masked lanes set to 0. The dead bits arrive late from capture's quarter select, so the
+mask is applied ahead of this register and not ahead of the trees. From the register
+an adder tree sums the eight energies of each half cell, and a compare tree finds the
+highest energy of each half cell and its position. The half cells of an even word are
+held. With the odd word that follows, the held sums are added in, and the peak of the
+upper rows is kept unless the lower rows hold a strictly higher energy. The compare
+trees keep the lower position of two equal energies in the same way, so the peak
+follows the tie rule of the interface specification.
+
+==================  =====  ===============================================================
+Port                Dir    Meaning
+==================  =====  ===============================================================
+``energy_i``        in     capture's 16 energy registers, word q in c_q + 2
+``dead_i``          in     lanes of the word masked by capture's copy of DEAD_MASK, taken
+                           as energy 0
+``quarter_i``       in     word index q of ``energy_i``
+``valid_i``         in     ``energy_i`` holds a word after lock
+``link_half_i``     in     ``cfg_i.shape.link_half``, loaded into ``u_link_half`` in every
+                           cycle
+``take_i``          in     cycle 18 of a slot, the encoder takes the slot's field
+``field_o``         out    ``g_hold[2]``, the field of the slot in its cycle 18,
+                           ``bz_super_field_t``, the cells on the full link, the four
+                           codes in bits 31:0 and 0 above on the half link
+``field_error_o``   out    with ``take_i``, a register of the unit failed parity while it
+                           held the slot's data
+``parity_hit_o``    out    a parity hit on a register of the unit in this cycle
+``mismatch_o``      out    a triplicated register of the unit has a mismatch
+==================  =====  ===============================================================
+
+The table below gives the cycles in which each register holds the slot's data, from
+the load to the next load, with c_q = q - 3.
+
+=========  ======================================  ===========================================
+Cycle      Register                                Contents
+=========  ======================================  ===========================================
+c_q + 3    ``u_energy_reg``, ``u_energy_ctl``      masked energies of word q
+c_q + 4    ``u_half_reg``, ``u_word_ctl``          sums and peaks of the two half cells of
+                                                   word q
+2 to 3     ``u_held_reg``                          half cells of word 0, the upper halves of
+                                                   cells 0 and 1
+4 to 5     ``u_held_reg``                          half cells of word 2, the upper halves of
+                                                   cells 2 and 3
+2, 4       ``u_held_ctl``                          valid and word index of the word just held
+3 to 6     ``g_cells[0].u_cells_reg``              cells 0 and 1
+5 to 8     ``g_cells[1].u_cells_reg``              cells 2 and 3
+5          ``u_cells_ctl``                         complete, the four cells are in place
+6          ``u_cells_ctl``                         ready, the field is formed
+6          ``u_link_half``                         LINK_HALF as SHAPE held it in cycle 5
+7 to 10    ``g_hold[0].u_hold_reg``                the slot's field
+11 to 14   ``g_hold[1].u_hold_reg``                the slot's field
+15 to 18   ``g_hold[2].u_hold_reg``                the slot's field, on ``field_o``
+=========  ======================================  ===========================================
+
+In cycle 6 ``u_cells_ctl`` marks the cells ready, and the unit's ``bz_tmr_reg`` copy of
+LINK_HALF, ``u_link_half``, selects the four cells or their codes from ``super_code`` of
+``bz_pkg`` as the field enters ``g_hold[0]``. The copy is loaded in every cycle, so the
+field is formed for the link that SHAPE held in cycle 5. Cycle 6 is the last cycle in
+which ``g_cells[0]`` holds the slot's cells 0 and 1, because the next slot's word 1
+replaces them at its end. Of the three bits of ``u_cells_ctl``, ``upper`` is set by the
+combine of a word 1 and falls in a cycle without a word, ``complete`` is set by the
+combine of word 3 only while ``upper`` is set, and ``ready`` follows ``complete`` one
+cycle later.
+
+The three hold entries form a chain that moves with every field, in cycle 6 of each
+slot. The field of slot s enters ``g_hold[0]`` at the end of cycle 6 and moves on at
+the end of cycles 10 and 14, when slots s+1 and s+2 form theirs, so it is in
+``g_hold[2]`` at its take in cycle 18. That cycle is cycle 6 of slot s+3, so the chain
+moves at the same edge and the taken entry is refilled. As in the best-choice unit,
+the chain gives each take its own slot's field while every slot forms one field, which
+holds from lock to the next reset. ``a_take_slot`` checks the taken field at every
+take whose three fields before it were formed 12, 8 and 4 cycles earlier, with all
+three reset lines of the unit high. ``a_field_reference`` compares every field formed
+after words 0 to 3 in order with cells summed channel by channel from the unit's
+inputs.
+
+Every datapath register is a ``bz_par_reg`` with one parity bit per 32 bits, the
+masked energies and the held half cells included. The valid bit and word index of each
+stage and the hold-entry valid bits are a ``bz_tmr_reg``. The half cells of a word, the
+held word, each cell pair and each hold entry carry an error flag inside their parity,
+so a flip of the flag is seen too. A parity error travels with the data and exactly
+the slot whose data failed is flagged. The held half cells are replaced with every
+even word, and an odd word combines only with the even word of the cycle before, so a
+corrupted partial sum never reaches a second slot.
+
+==========================  ====  ==============  ============================================
+Register                    Bits  Kind            Parity checked
+==========================  ====  ==============  ============================================
+``u_energy_reg``            256   ``bz_par_reg``  in cycle c_q + 3 with a word in it, the
+                                                  hit sets the flag of the word in
+                                                  ``u_half_reg``
+``u_half_reg``              77    ``bz_par_reg``  in cycle c_q + 4 with a word in it, the
+                                                  hit sets the flag of ``u_held_reg`` for an
+                                                  even word and of the cell pair for an odd
+                                                  one
+``u_held_reg``              77    ``bz_par_reg``  in cycles 2 and 4, as the odd word adds it
+                                                  in, the hit sets the flag of the cell pair
+``g_cells[p].u_cells_reg``  49    ``bz_par_reg``  in cycle 6, as the field is formed, the hit
+                                                  sets the flag of ``g_hold[0]``
+``g_hold[i].u_hold_reg``    97    ``bz_par_reg``  in cycle 10 + 4i, as the chain moves, the
+                                                  hit sets the flag of the next entry, or of
+                                                  ``field_o`` for ``g_hold[2]``
+``u_energy_ctl``            3     ``bz_tmr_reg``  none, copies compared in every cycle
+``u_word_ctl``              3     ``bz_tmr_reg``  none, copies compared in every cycle
+``u_held_ctl``              3     ``bz_tmr_reg``  none, copies compared in every cycle
+``u_cells_ctl``             3     ``bz_tmr_reg``  none, copies compared in every cycle
+``u_link_half``             1     ``bz_tmr_reg``  none, copies compared in every cycle
+``u_hold_ctl``              3     ``bz_tmr_reg``  none, copies compared in every cycle
+==========================  ====  ==============  ============================================
+
+Each register is checked in the cycle that reads it, once for every word or field it
+holds, so an upset is counted once. A register keeps its value until it is loaded
+again, but an upset after the cycle that reads the value is overwritten unseen and
+changes no frame, as in ``u_held_reg`` in cycles 3 and 5 or in ``g_cells[1]`` in cycles
+7 and 8. ``g_hold[2]`` is checked as it leaves the chain at the move in cycle 18, not
+at ``take_i``, which keeps ``take_i`` off ``parity_hit_o``. A hit there counts in
+``parity_hit_o`` and raises ``field_error_o`` in the same cycle. ``field_error_o`` is
+the error flag of ``g_hold[2]`` or its parity check while the entry is valid.
+``u_hold_ctl`` keeps entries that never held a field, as after reset, from reporting.
+At a take without a move, which only a relock or an upset control register can give,
+the taken entry's valid bit falls, and a hit in a valid entry raises
+``field_error_o`` without ``parity_hit_o``.
 
 Decoder dense layer
 -------------------
@@ -936,8 +1076,11 @@ The framer keeps its own ``bz_tmr_reg`` ``u_format`` of TRIG_PAYLOAD, LINK_HALF 
 LATENT_BITS, loaded from ``cfg_i.trig_payload`` and ``cfg_i.shape`` in every cycle. In
 cycle 30 the copy selects the latent field and the frame width, and every format goes
 through one CRC-8 tree. The LATENT_BITS packing applies to the latents only. With
-TRIG_PAYLOAD 1 the request's 96 bits form the latent field unchanged on the full link,
-and on the half link its low 32 bits (list entries 0 and 1) form it alone.
+TRIG_PAYLOAD 1 or 2 the request's 96 bits form the latent field unchanged on the full
+link, and on the half link its low 32 bits (list entries 0 and 1, or the four codes)
+form it alone. The two payloads share one path, so the super cells add nothing to the
+cycle-30 logic. A payload of 3, which only a double upset of the copy can give, is
+packed as the latents.
 A half frame's 56 body bits enter it with 64 zero bits in front, which leave the CRC
 at its initial value 0. The word registers are loaded once per slot, with the
 request, so the format of a frame cannot change between its words. The framer holds
@@ -1380,8 +1523,10 @@ holds flags 23:16 and STICKY3 flags 25:24, and counters 25 and 26 are read from
 sets WD_I2C from ``i2c_timeout``, in the first reset cycle of the I2C recovery, and the
 four other watchdog flags from the trip events.
 
-TRIG_PAYLOAD is the one-bit field ``trig_payload`` of ``u_cfg``, written and refused
-like the other one-byte settings. Bits 7:1 of a write are dropped and read back as 0.
+TRIG_PAYLOAD is the two-bit field ``trig_payload`` of ``u_cfg``, written and refused
+like the other one-byte settings. Bits 7:2 of a write are dropped and read back as 0,
+and a write whose bits 1:0 are 3 is refused in the configuration state as well and
+raises ``refused_write``.
 
 The I2C target is reset by ``i2c_rst_n`` alone, which the I2C recovery lowers for four
 cycles. The reset clears its state machine, synchronizers and filters, so SDA is
@@ -1425,10 +1570,11 @@ Name                                                Contents
                                                     ``bz_param_bank``
 ``<register>.data_q``, ``<register>.parity_q``      a ``bz_par_reg`` pipeline register
 ``u_regfile.u_cfg.g_copy[k].value_q``               copy k of the settings (``bz_cfg_t``),
-                                                    TRIG_PAYLOAD in bit 0 (field
+                                                    TRIG_PAYLOAD in bits 1:0 (field
                                                     ``trig_payload``)
 ``u_encoder.u_payload.g_copy[k].value_q``           copy k of the encoder's TRIG_PAYLOAD, 1
-                                                    selects the best-choice list
+                                                    selects the best-choice list and 2 the
+                                                    super cells
 ``u_framer.g_frame[w].u_word.g_copy[k].value_q``    copy k of trigger frame word w, frame
                                                     bits 127-32w down to 96-32w, or on the
                                                     half link bits 63-16w down to 48-16w
@@ -1456,7 +1602,7 @@ one-hot row select of filter group f in latent k is
 
 The copies of the trigger format are ``u_encoder.u_dense.g_latent[k].u_latent.u_shape``
 (a ``shape_copy_t`` of {CONV_STRIDE, CONV_FILTERS, LATENTS, LATENT_BITS}, LATENT_BITS in
-bits 2:0) and ``u_framer.u_format`` (a ``bz_trig_format_t``, TRIG_PAYLOAD in bit 4,
+bits 2:0) and ``u_framer.u_format`` (a ``bz_trig_format_t``, TRIG_PAYLOAD in bits 5:4,
 LINK_HALF in bit 3 and LATENT_BITS in bits 2:0), each with its copies at
 ``g_copy[k].value_q``. The register file holds LINK_HALF and LATENT_BITS in
 ``u_regfile.u_cfg`` with the rest of SHAPE, and TRIG_PAYLOAD in its field
@@ -1538,6 +1684,39 @@ Name                                                Contents
                                                     10+4i, entries in bits 95:0 as in
                                                     ``list_o`` and the error flag in bit 96
 ``u_best.u_hold_ctl``                               hold-entry valid bits, bit i for
+                                                    ``g_hold[i]``
+==================================================  ==========================================
+
+The super-cell unit ``u_encoder.u_super`` has access points of the same kinds, with
+cycles counted in the same way.
+
+==================================================  ==========================================
+Name                                                Contents
+==================================================  ==========================================
+``u_super.u_energy_reg``                            masked energies of word q in cycle c_q +
+                                                    3, lane j in bits 16j+15:16j
+``u_super.u_energy_ctl``                            {valid, quarter} of ``u_energy_reg``
+``u_super.u_half_reg``                              half cells of word q in cycle c_q + 4,
+                                                    half cell h in bits 38h+37:38h as {sum,
+                                                    peak energy, position} of 19, 16 and 3
+                                                    bits, the error flag in bit 76
+``u_super.u_word_ctl``                              {valid, quarter} of ``u_half_reg``
+``u_super.u_held_reg``                              half cells of word 0 in cycles 2 and 3
+                                                    and of word 2 in cycles 4 and 5, laid
+                                                    out as in ``u_half_reg``
+``u_super.u_held_ctl``                              {valid, quarter} of the word just held,
+                                                    valid in cycles 2 and 4
+``u_super.g_cells[p].u_cells_reg``                  cells 2p and 2p+1, cell 2p+h in bits
+                                                    24h+23:24h as in the full-link field and
+                                                    the error flag in bit 48, in cycles 3 to
+                                                    6 for p = 0 and 5 to 8 for p = 1
+``u_super.u_cells_ctl``                             {upper, complete, ready}, complete in
+                                                    cycle 5 and ready in cycle 6
+``u_super.u_link_half``                             the unit's copy of LINK_HALF, 1 bit
+``u_super.g_hold[i].u_hold_reg``                    the slot's field in cycles 7+4i to
+                                                    10+4i, the field in bits 95:0 as on
+                                                    ``field_o`` and the error flag in bit 96
+``u_super.u_hold_ctl``                              hold-entry valid bits, bit i for
                                                     ``g_hold[i]``
 ==================================================  ==========================================
 

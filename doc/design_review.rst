@@ -635,3 +635,43 @@ assertion, the testbench clock, two tests and the campaign's seeds.
      - The seeds run the latents on the half link (101), the list on the full link
        (102), the latents on the full link (103) and the list on the half link (104).
      - ``make campaign-long``
+
+Findings of the super-cell review
+---------------------------------
+
+The plan of the super-cell payload was reviewed by reading. Both findings corrected
+the plan before any RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Resolution
+     - Test
+   * - C1
+     - On the half link the framer was to form the four 8-bit codes from the 20-bit
+       sums while packing. Its cycle-30 path selects the field, forms the CRC-8 and
+       loads the word registers, so a leading-one detect in front of the CRC tree
+       would lengthen it, and a register stage there would move word 0 to cycle 33.
+     - medium
+     - The unit keeps its own triplicated copy of LINK_HALF and forms the codes
+       before the scorer's result cycle, so its field already holds the four codes in
+       bits 31:0 on the half link. The framer packs payload 2 as payload 1 and gains
+       no logic on its cycle-30 path. The two LINK_HALF copies differ for a frame only
+       while LINK_HALF changes in the configuration state, where the frame is suspect.
+     - ``make synth`` (framer slack), ``top-payload_copy_upset`` (each copy of the
+       unit's LINK_HALF), ``top-super_vectors`` (half-link set)
+   * - C2
+     - The plan checked that the four sums add up to the frame's energy field at
+       ESUM_SHIFT 0. The field is min(E >> ESUM_SHIFT, 1023), so any frame with E
+       above 1023 would fail, and the half link's truncated codes cannot be added.
+     - medium
+     - On the full link min((S0 + S1 + S2 + S3) >> ESUM_SHIFT, 1023) is compared with
+       the energy field, at ESUM_SHIFT 0 and at its reset value. On the half link each
+       code is compared with the code of the model's sum. The unit test and the model
+       compare the four sums with the energy sum before ESUM_SHIFT.
+     - ``top-super_vectors`` (saturated channels, both links), ``unit-super``,
+       ``unit-model``

@@ -629,8 +629,9 @@ Bits     Data frame                        Control frame
 =======  ================================  =======================================
 
 The latent field holds latent k at bits 20+Wk+W-1:20+Wk for k < K and 0 above
-(`Latent width and link`_), or the best-choice list (`Best-choice payload`_). At
-the reset value of SHAPE, latent k is at bits 20+6k+5:20+6k. The idle payload is
+(`Latent width and link`_), the best-choice list (`Best-choice payload`_) or the
+super cells (`Super-cell payload`_), as TRIG_PAYLOAD selects. At the reset value of
+SHAPE, latent k is at bits 20+6k+5:20+6k. The idle payload is
 zero. The alignment payload is
 96'hBCBC_BCBC_BCBC_BCBC_BCBC_BCBC.
 The PRBS payload is 96 successive bits of PRBS-7, the first of them in bit 115. The
@@ -658,14 +659,16 @@ Bits     Data frame                        Control frame
 63:62    2'b10                             2'b01
 61:54    crossing tag                      crossing tag
 53:52    anomaly bits, bit 52 is bit 0     frame type: 0 idle, 1 alignment, 2 PRBS
-51:20    latent field, latent k at bits    payload
-         20+Wk+W-1:20+Wk for k < K, 0
-         above
+51:20    latent field                      payload
 19:10    energy sum                        0
 9        suspect                           0
 8        throttle                          throttle
 7:0      CRC-8 over bits 63:8              CRC-8 over bits 63:8
 =======  ================================  =======================================
+
+The latent field holds latent k at bits 20+Wk+W-1:20+Wk for k < K and 0 above
+(`Latent width and link`_), entries 0 and 1 of the best-choice list, or the codes of
+the super cells.
 
 The frame is sent as four 16-bit words on ``trig_data_o[15:0]``, bits 63:48 first,
 in the cycles of the full link's four words (cycles 32 to 35 of the slot).
@@ -683,12 +686,13 @@ Best-choice payload
 ~~~~~~~~~~~~~~~~~~~
 
 TRIG_PAYLOAD selects what the latent field of a data frame carries. At its reset
-value 0 it carries the latents as described above. With TRIG_PAYLOAD 1 it carries
+value 0 it carries the latents as described above, and with TRIG_PAYLOAD 2 the super
+cells (`Super-cell payload`_). With TRIG_PAYLOAD 1 it carries
 the best-choice list, the N channels of the frame with the highest energy codes,
 with N = 6 on the full link and N = 2 on the half link. The list fills the field on
 both links, so no combination of settings is refused for it, and LATENTS and
 LATENT_BITS do not change it. Every other field of the frame keeps its meaning,
-because the network runs on in both payloads: the anomaly bits, the energy sum,
+because the network runs on in every payload: the anomaly bits, the energy sum,
 suspect, throttle and CRC-8 are the same as with the latents. Control frames do not
 depend on TRIG_PAYLOAD.
 
@@ -718,7 +722,7 @@ link entry k lies at frame bits 20+16k+15:20+16k, and on the half link entries 0
 frame with fewer than N channels above energy 0 ends its list with zero entries,
 and a frame without energy has an all-zero field.
 
-The latency, the slot grid and every other output are the same in both payloads. A
+The latency, the slot grid and every other output are the same in every payload. A
 frame is marked suspect in the best-choice payload for every cause that marks it with
 the latents, and also when a register of the best-choice unit that holds the slot's
 data fails parity (`Frame flags`_).
@@ -733,10 +737,102 @@ TRIG_PAYLOAD is a setting, written only in the configuration state, so every fra
 in flight while it changes is suspect. The encoder selects the payload with its own
 copy of TRIG_PAYLOAD in cycle 18 of the slot, and the framer takes it from its own
 copy with the format in cycle 30 (`Latent width and link`_). Both copies follow the
-register one cycle later. A frame in flight during a change may be selected under
-one value and packed under the other. It is then suspect like every frame of the
-configuration state, and its latent field is the other payload's bits, passed
-unchanged or packed W bits apart.
+register one cycle later. The framer packs the latents W bits apart at
+TRIG_PAYLOAD 0 and passes the field unchanged at 1 and 2, on the half link its bits
+31:0. A frame in flight during a change may be selected under one value and packed
+under the other. It is then suspect like every frame of the configuration state, and
+its latent field is the selected payload's bits, passed unchanged or packed W bits
+apart.
+
+Super-cell payload
+~~~~~~~~~~~~~~~~~~
+
+With TRIG_PAYLOAD 2 the latent field carries the energy of the frame summed over four
+super cells of 4x4 channels. Cell k = 2a + b (a, b = 0 or 1) holds grid rows 4a to
+4a+3 and columns 4b to 4b+3, so cell 0 is the top left quarter of the grid, cell 1 the
+top right, cell 2 the bottom left and cell 3 the bottom right.
+
+====  =====  =======  ==========================
+Cell  Rows   Columns  Channels
+====  =====  =======  ==========================
+0     0-3    0-3      0-3, 8-11, 16-19, 24-27
+1     0-3    4-7      4-7, 12-15, 20-23, 28-31
+2     4-7    0-3      32-35, 40-43, 48-51, 56-59
+3     4-7    4-7      36-39, 44-47, 52-55, 60-63
+====  =====  =======  ==========================
+
+The energy of a channel is the one that the best-choice list codes, its 16-bit energy
+after zero suppression and 0 for a masked channel (`Best-choice payload`_). The sum S
+of a cell is the exact sum of the energies of its 16 channels, at most 16 x 65,535 =
+1,048,560, so it fits in 20 bits.
+
+The peak of a cell is the position of its highest energy within the cell,
+4 x (row - 4a) + (column - 4b), from 0 at the top left to 15 at the bottom right. Of
+equal energies the lower position wins, so a cell without energy has peak 0. The peak
+compares the energies themselves and no code.
+
+The cells fill the field on both links, so no combination of settings is refused for
+them, and LATENTS and LATENT_BITS do not change them. Every other field of the frame
+keeps its meaning, as with the best-choice list.
+
+On the full link cell k takes bits 24k+23:24k of the latent field, with its peak in
+bits 23:20 of the cell and its sum in bits 19:0.
+
+====  ===========  ===============  ==============
+Cell  Field bits   Peak at frame    Sum at frame
+                   bits             bits
+====  ===========  ===============  ==============
+0     23:0         43:40            39:20
+1     47:24        67:64            63:44
+2     71:48        91:88            87:68
+3     95:72        115:112          111:92
+====  ===========  ===============  ==============
+
+The four sums add up to the energy sum E of `Capture`_ before ESUM_SHIFT, so a
+receiver can check the cells against the frame's energy sum. In every full-link data
+frame whose suspect bit is clear, min((S0 + S1 + S2 + S3) >> ESUM_SHIFT, 1023) equals
+bits 19:10, whatever the value of ESUM_SHIFT.
+
+The half link sends no peaks. There cell k takes bits 8k+7:8k of the latent field,
+frame bits 20+8k+7:20+8k, so the cells lie at bits 27:20, 35:28, 43:36 and 51:44. Each
+holds an 8-bit floating code of the cell's sum, truncated:
+
+- a sum S below 8 has the code S;
+- otherwise, with p the position of the leading one of S (3 to 19), the code holds
+  the exponent p - 2 in bits 7:3 and the three bits of S below the leading one,
+  S[p-1:p-3], in bits 2:0.
+
+A code with exponent x > 0 and mantissa m stands for the sum (8 + m) << (x - 1), and
+a code with exponent 0 for m. The code equals the sum below 16, so it is exact there,
+and it never decreases as S grows. The largest sum, 1,048,560, has the code 0x8F, so
+codes above 0x8F do not occur.
+
+=========  ============  ============
+Sum        Code          Stands for
+=========  ============  ============
+0 to 7     0x00 to 0x07  0 to 7
+8          0x08          8
+15         0x0F          15
+16         0x10          16
+17         0x10          16
+65,535     0x6F          61,440
+1,048,560  0x8F          983,040
+=========  ============  ============
+
+A frame is marked suspect in the super-cell payload for every cause that
+marks it with the latents, and also when a register of the super-cell unit that holds
+the slot's data fails parity (`Frame flags`_).
+
+The cells in a data frame are always those of the frame's own slot, for the same
+reasons as the list. TRIG_PAYLOAD changes to and from 2 as described for the list in
+`Best-choice payload`_, so every frame in flight while it changes is suspect. The
+encoder forms the cells or the codes in cycle 6 of the slot with its own copy of
+LINK_HALF, which follows SHAPE one cycle later, so the field is formed for the link
+that SHAPE held in cycle 5 and packed for the link that it held in cycle 29
+(`Latent width and link`_). LINK_HALF changes only in the configuration state, so every
+frame in flight while it changes is suspect too. Such a frame may be formed for one
+link and packed for the other. Its latent field on the full link is then the four
+codes in bits 31:0 and 0 above, and on the half link bits 31:0 of the full-link cells.
 
 Training
 ~~~~~~~~
@@ -1276,11 +1372,16 @@ run state is refused like any setting and sets REFUSED alone, whatever its value
 A SHAPE value with bits 15:11 all set, which earlier register maps took with those
 bits ignored, is now refused for its LATENT_BITS of 7.
 
+A TRIG_PAYLOAD write in the configuration state is refused when bits 1:0 of the
+value are 3. TRIG_PAYLOAD then keeps its value, REFUSED_WRITES counts the write and
+REFUSED is set. Bits 7:2 are ignored on write and read as 0. A write of 0xFF, which
+the previous register map took as 1, is now refused.
+
 =======  ================  ======  =======  ==============================================
 Address  Name              Access  Reset    Contents
 =======  ================  ======  =======  ==============================================
 0x00     ID                RO      0xB2     block identifier
-0x01     VERSION           RO      0x08     register map version
+0x01     VERSION           RO      0x09     register map version
 0x02     CTRL              RW      0x00     bit 0 RUN (request the run state when 1,
                                             return to configuration when 0); bit 1
                                             CLEAR, write 1 to clear all event counters,
@@ -1346,8 +1447,10 @@ Address  Name              Access  Reset    Contents
 0x70     HIST_BIN0 to      RO      0        32 bits each, bin i of the frozen bank at
          HIST_BIN31                         0x70+4i (see `Reading the histogram`_)
 0xF0     HIST_EXCLUDED     RO      0        32 bits, EXCLUDED of the frozen bank
-0xF4     TRIG_PAYLOAD      RW      0x00     bit 0, 0 the latents, 1 the best-choice list
-                                            (see `Best-choice payload`_)
+0xF4     TRIG_PAYLOAD      RW      0x00     bits 1:0, 0 the latents, 1 the best-choice
+                                            list, 2 the super cells, 3 refused (see
+                                            `Best-choice payload`_ and
+                                            `Super-cell payload`_)
 =======  ================  ======  =======  ==============================================
 
 Fields not listed read as 0. Writes of read-only registers are ignored and not
@@ -1384,7 +1487,10 @@ slot's phase 0 to cycle 8.
 
 While TRIG_PAYLOAD selects the best-choice list, the suspect bit is also set when a
 register of the best-choice unit fails parity while it holds the slot's energies,
-codes or list. While it selects the latents, those registers set nothing.
+codes or list. While it selects the super cells, the suspect bit is also set when a
+register of the super-cell unit fails parity while it holds the slot's energies, half cells,
+cells or field. The registers of a unit whose payload is not
+selected set nothing.
 
 While the decoder is enabled, the suspect bit is also set when a decoder word used
 for the slot fails parity (EW, EB, TW, TB or RTHR), when a decoder datapath register
@@ -1410,8 +1516,9 @@ Index  Counter                 Counts
 5      PARITY_HITS             cycles with a parity hit in an encoder working word, a
                                datapath register outside the decoder, a local select
                                copy outside the decoder, or the encoder's store; a hit
-                               in the best-choice unit counts only in a cycle in which
-                               the encoder's copy of TRIG_PAYLOAD selects the list
+                               in the best-choice or super-cell unit counts only in a
+                               cycle in which the encoder's copy of TRIG_PAYLOAD
+                               selects that unit's payload
 6      SUSPECT_FRAMES          data frames sent with suspect set
 7      FC_CORRECTED            fast-command bytes with a corrected single error
 8      FC_UNCORRECTABLE        fast-command bytes with a double error
@@ -1521,8 +1628,8 @@ SHAPE with stride 1 and over two      no change, REFUSED_WRITES, REFUSED, SHAPE_
 filters, LATENT_BITS 5 to 7, or more
 latent bits than the link's field,
 in the configuration state
-best-choice register parity hit       list selected: slot suspect, PARITY_HITS, PARITY;
-                                      latents selected: nothing
+best-choice or super-cell register    its payload selected: slot suspect, PARITY_HITS,
+parity hit                            PARITY; another payload selected: nothing
 parity hit in a word the shape does   none, the word is not checked
 not read
 full derandomizer                     accept dropped, empty record, DROPPED_ACCEPTS, DROP
@@ -1597,6 +1704,11 @@ TRIG_PAYLOAD write and a frame in flight         the frame is suspect; its field
                                                  value in cycle 29 of its slot
 channels with equal codes                        the lower channel number comes first, also
                                                  across the four words of a frame
+LINK_HALF write and a frame in flight with the   the frame is suspect; its cells or codes are
+super cells                                      formed by the value in cycle 5 and packed by
+                                                 the value in cycle 29 of its slot
+channels of a super cell with equal energies     the lower position is the peak, also across
+                                                 the two words of the cell
 histogram swap and an update in flight           the update writes the bank it read, which
                                                  is now frozen, by phase 3 of the swap's slot
 snapshot swap, host swap and a setting change    one swap, HIST_SEQ increments once
