@@ -24,6 +24,11 @@ carry the list of the N channels with the highest energy codes in the latent fie
 on the full link and 2 on the half link, and are written as link words like those of the
 format sets. The latent columns of their expected files still hold the latents, which
 give the score and the anomaly bits.
+
+The super-cell sets run with TRIG_PAYLOAD 2 (settings line trig_payload 2). Their frames
+carry the four super cells in the latent field, each cell's sum and peak on the full link
+and the 8-bit code of each sum on the half link, and are written as link words. Each line
+of their expected files ends with the four cell sums and the four peaks, after the frame.
 """
 
 import argparse
@@ -137,6 +142,28 @@ BEST_ZS = (600, 2500)
 # rising with the channel number, and a masked channel above them all
 BEST_BIN_CHANNELS = [3, 9, 17, 22, 33, 41, 50, 60]
 BEST_BIN_ENERGY = 16384
+
+# Super-cell sets: the full link at ESUM_SHIFT 12 (its reset value) and 0, and the half
+# link. ZS is drawn from the set's range, lower at ESUM_SHIFT 0 so that more frames keep
+# their energy sum below 1,023. Every gain is high enough to saturate a channel at 4095,
+# except those of the fine channels, which take GAIN 16 and ZS 0 and so give every energy
+# from 0 to about 4,000. Each mask leaves one cell without a masked channel, so a
+# saturated frame brings that cell to 16 x 65,535.
+SUPER_SETS = {
+    "super_full": {"stride": 2, "filters": 8, "latents": 16, "dec_filters": 8,
+                   "latent_bits": 6, "link_half": 0, "mode": 0b0110,
+                   "mask": MASKS["odd_rows"], "esum": 12, "zs": (200, 1200), "fine": []},
+    "super_full_s0": {"stride": 2, "filters": 8, "latents": 16, "dec_filters": 7,
+                      "latent_bits": 6, "link_half": 0, "mode": 0b1001,
+                      "mask": MASKS["isolated"], "esum": 0, "zs": (100, 500), "fine": []},
+    "super_half": {"stride": 2, "filters": 8, "latents": 8, "dec_filters": 6,
+                   "latent_bits": 4, "link_half": 1, "mode": 0b0111,
+                   "mask": MASKS["even_rows"], "esum": None, "zs": (200, 1200),
+                   "fine": [13, 41]},
+}
+SUPER_FRAMES = 128
+SUPER_GAIN = (270, 400)
+SUPER_SUM_MAX = 16 * 65535
 
 
 def rshift_round(value, shift):
@@ -1120,6 +1147,248 @@ def best_report(name, nonzero, codes):
           f"entries of code 0 {int((codes == 0).sum())}, of code 703 {int((codes == 703).sum())}")
 
 
+def super_cells(energy, mask):
+    """Sums and peaks of the four super cells, shaped (frames, 4). Cell k = 2a + b holds
+    rows 4a to 4a + 3 and columns 4b to 4b + 3, a channel's position in it is
+    4 (row - 4a) + (column - 4b), and the peak is the first position of the highest energy,
+    0 in a cell without energy. Masked channels count as 0."""
+    live = np.where(mask_channels(mask)[None, :], 0, np.asarray(energy, dtype=np.int64))
+    cells = live.reshape(-1, 2, 4, 2, 4).transpose(0, 1, 3, 2, 4).reshape(-1, 4, 16)
+    return cells.sum(axis=2), cells.argmax(axis=2)
+
+
+def super_code(total):
+    """8-bit floating code of cell sums: below 8 the sum, above it the exponent p - 2 of the
+    leading one p in bits 7:3 and the three bits below the leading one."""
+    s = np.asarray(total, dtype=np.int64)
+    lead = (s[..., None] >> np.arange(20) > 0).sum(axis=-1) - 1
+    code = ((lead - 2) << 3) | ((s >> np.maximum(lead - 3, 0)) & 7)
+    return np.where(s < 8, s, code)
+
+
+def super_frame(tag, anomaly, sums, peaks, esum, half):
+    """Data frame with the super cells in the latent field as link words: on the full link
+    cell k at bits 20 + 24k + 23:20 + 24k with its peak in bits 23:20 and its sum in bits
+    19:0, on the half link the code of cell k at bits 20 + 8k + 7:20 + 8k."""
+    size = 64 if half else 128
+    frame = 0b10 << (size - 2) | (tag & 0xFF) << (size - 10)
+    frame |= (int(anomaly[0]) | int(anomaly[1]) << 1) << (size - 12)
+    codes = super_code(sums)
+    for k in range(4):
+        if half:
+            frame |= int(codes[k]) << (20 + 8 * k)
+        else:
+            frame |= (int(peaks[k]) << 20 | int(sums[k])) << (20 + 24 * k)
+    frame |= int(esum) << 10
+    frame |= crc8([(frame >> i) & 1 for i in range(size - 1, 7, -1)])
+    if not half:
+        return frame
+    return sum(((frame >> (48 - 16 * q)) & 0xFFFF) << (96 - 32 * q) for q in range(4))
+
+
+def cell_channels(cell):
+    """Channels of a cell in the order of their positions."""
+    a, b = divmod(cell, 2)
+    return [8 * (4 * a + r) + 4 * b + c for r in range(4) for c in range(4)]
+
+
+def channel_energy(p, channel, sample):
+    e = min(((max(sample - int(p["ped"][channel]), 0)) * int(p["gain"][channel])) >> 4, 65535)
+    return e if e >= int(p["zs"][channel]) else 0
+
+
+def sample_for(p, channel, energy):
+    """Lowest sample whose energy is at least the given one, 4095 when none is."""
+    return next((x for x in range(4096) if channel_energy(p, channel, x) >= energy), 4095)
+
+
+def exponent_frame(rng, p, mask, fine, exponent):
+    """A frame with one cell sum in the given code exponent. Sums below 4,096 come from a
+    fine channel alone, larger ones from saturated channels of a cell without one and a
+    last channel for the rest. The other cells take random samples."""
+    frame = rng.integers(0, 4096, 64) * (rng.random(64) < 0.3)
+    target = 5 if exponent == 0 else 3 << (exponent + 1)
+    masked = mask_channels(mask)
+    if target < 4096:
+        channel = fine[exponent % len(fine)]
+        cell = next(k for k in range(4) if channel in cell_channels(k))
+        frame[cell_channels(cell)] = 0
+        frame[channel] = int(p["ped"][channel]) + target
+    else:
+        cell = [k for k in range(4) if not set(fine) & set(cell_channels(k))][exponent % 2]
+        frame[cell_channels(cell)] = 0
+        rest = target
+        for channel in cell_channels(cell):
+            if masked[channel] or rest < int(p["zs"][channel]):
+                continue
+            frame[channel] = 4095 if rest >= 65535 else sample_for(p, channel, rest)
+            rest -= channel_energy(p, channel, int(frame[channel]))
+            if rest <= 0:
+                break
+    return frame
+
+
+def super_frames(rng, count, words, mask, fine):
+    """Frames of a super-cell set: saturated and empty frames and cells, a masked channel
+    alone, every peak position in every cell, ties across the two words of a cell, sparse
+    and low frames, on the half link a frame per code exponent, and showers for the rest."""
+    p = unpack(words)
+    masked = mask_channels(mask)
+    special = [np.full(64, 4095), np.full(64, 4095), np.zeros(64, dtype=np.int64),
+               np.zeros(64, dtype=np.int64)]
+    for cells in ((0, 3), (1, 2), (0,), (1, 2, 3)):
+        frame = np.zeros(64, dtype=np.int64)
+        for cell in cells:
+            frame[cell_channels(cell)] = 4095
+        special.append(frame)
+    special.append(np.where(masked, 4095, 0))
+
+    # peak positions, and equal or higher energies in the lower rows of a cell
+    for n in range(16):
+        frame = rng.integers(0, 1500, 64)
+        for cell in range(4):
+            frame[cell_channels(cell)[(n + 5 * cell) % 16]] = 4095
+        special.append(frame)
+    for upper, lower, low in ((6, 9, 2000), (3, 12, 3000)):
+        frame = rng.integers(0, 1000, 64)
+        for cell in range(4):
+            channels = cell_channels(cell)
+            frame[channels[upper]] = 4095 if low == 2000 else low
+            frame[channels[lower]] = 4095
+        special.append(frame)
+
+    # a few channels, and one or two just above their thresholds
+    for n in range(10):
+        frame = np.zeros(64, dtype=np.int64)
+        hot = rng.choice(64, n % 6, replace=False)
+        frame[hot] = rng.integers(200, 4096, hot.size)
+        special.append(frame)
+    for n in range(12):
+        frame = np.zeros(64, dtype=np.int64)
+        for channel in rng.choice(np.flatnonzero(~masked), 1 + n % 3, replace=False):
+            frame[channel] = sample_for(p, channel, int(p["zs"][channel]))
+        special.append(frame)
+    special += list(rng.integers(0, 4096, (2, 64)))
+    if fine:
+        special += [exponent_frame(rng, p, mask, fine, x) for x in range(18)]
+
+    frames = np.zeros((count, 64), dtype=np.int64)
+    rows, cols = np.mgrid[0:8, 0:8]
+    for n in range(count - len(special)):
+        level = rng.uniform(20, 120) + rng.normal(0, 10, 64)
+        for _ in range(rng.integers(0, 4)):
+            row, col = rng.uniform(-0.5, 7.5, 2)
+            width = rng.uniform(0.5, 1.8)
+            peak = rng.uniform(300, 4000)
+            level += peak * np.exp(-((rows - row) ** 2 + (cols - col) ** 2)
+                                   / (2 * width ** 2)).reshape(64)
+        frames[n] = np.clip(np.round(level), 0, 4095)
+    frames[count - len(special):] = np.array(special)
+    return frames
+
+
+def write_super_set(out, name, spec, seed, index):
+    """Words, frames, settings and NumPy results of one super-cell set, the trigger frames
+    as link words with the cells or codes in the latent field."""
+    shape = {key: spec[key] for key in ("stride", "filters", "latents", "dec_filters",
+                                        "latent_bits", "link_half")}
+    mask = mask_value(spec["mask"])
+    half = shape["link_half"]
+    fine = spec["fine"]
+    rng = np.random.default_rng([seed, 60 + index])
+    words = draw_shape_params(rng, shape)
+    words[GAIN:GAIN + 64] = rng.integers(*SUPER_GAIN, 64)
+    words[ZS:ZS + 64] = rng.integers(*spec["zs"], 64)
+    words[GAIN + np.array(fine, dtype=np.int64)] = 16
+    words[ZS + np.array(fine, dtype=np.int64)] = 0
+    draw_format_means(rng, words, shape)
+    samples = super_frames(rng, SUPER_FRAMES, words, mask, fine)
+    shifts = pick_shifts(samples, words, dict(shape, latent_bits=6))
+    energy = encode(samples, words, shifts, shape, mask)["esum_raw"]
+    shifts["esum"] = spec["esum"]
+    if shifts["esum"] is None:
+        shifts["esum"] = next(k for k in range(16) if np.mean(energy >> k > 1023) <= 0.1)
+    score = encode(samples, words, shifts, shape, mask)["score"]
+    set_thresholds(words, [int(np.percentile(score, 50)), int(np.percentile(score, 80))])
+    result = encode(samples, words, shifts, shape, mask)
+    sums, peaks = super_cells(result["energy"], mask)
+
+    # the cases the set is for
+    full_scale = (result["energy"] == 65535).all(axis=1)
+    assert (sums.sum(axis=1) == result["esum_raw"]).all()
+    assert (sums == SUPER_SUM_MAX).any() and (sums == 0).any()
+    assert ((sums == SUPER_SUM_MAX).any(axis=1) & (sums == 0).any(axis=1)).any()
+    assert ((sums == 0).all(axis=1) & (result["energy"] > 0).any(axis=1)).any()
+    for cell in range(4):
+        live = {n for n, c in enumerate(cell_channels(cell)) if not mask_channels(mask)[c]}
+        assert set(peaks[:, cell].tolist()) == live, f"{name}: peaks of cell {cell}"
+    if not fine:
+        assert full_scale.any()
+    if shifts["esum"] == 0:
+        assert ((result["esum_raw"] > 0) & (result["esum_raw"] < 1023)).sum() >= 8
+    if half:
+        exponents = set((super_code(sums) >> 3).reshape(-1).tolist())
+        assert exponents == set(range(18)), f"{name}: code exponents {sorted(exponents)}"
+        assert (super_code(sums) == 0x8F).any()
+
+    _, dec_read = words_read(shape)
+    dec_words = draw_decoder(rng)
+    dec_words[~dec_read] = 0
+    err = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)["err"]
+    set_rthr(dec_words, [int(np.percentile(err, 40)), int(np.percentile(err, 75))])
+    dec = decode(result["latent"], result["act"], dec_words, DEC_SHIFTS, shape)
+
+    with open(out / f"params_{name}.hex", "w") as f:
+        f.write(HEADER + "\n")
+        f.writelines(f"{int(w):04x}\n" for w in words)
+    write_dec_words(out / f"dec_params_{name}.hex", dec_words,
+                    f"decoder words of super-cell set {name}, 0 where the shape does not read")
+    write_frames(out / f"frames_{name}.hex", samples)
+    note = (f"{format_name(shape)}, super cells, channels "
+            f"{' '.join(str(c) for c in np.flatnonzero(mask_channels(mask)))} masked")
+    if fine:
+        note += f", channels {' '.join(str(c) for c in fine)} at GAIN 16 and ZS 0"
+    lines = [f"anomaly_mode {spec['mode']}", f"dead_mask {mask:016x}", "trig_payload 2",
+             f"frames {SUPER_FRAMES}"]
+    write_settings(out / f"settings_{name}.txt", note, dict(shifts, **DEC_SHIFTS), shape, lines)
+    with open(out / f"expected_{name}.txt", "w") as f:
+        f.write(HEADER + "\n")
+        f.write("# latent 0-15, score, distance bits, esum raw, esum, frame with tag = index, "
+                "the distance bits and the super cells as four link words, cell sums 0-3, "
+                "cell peaks 0-3\n")
+        for n in range(SUPER_FRAMES):
+            anomaly = result["anomaly"][n]
+            fields = [str(v) for v in result["latent"][n]]
+            fields += [str(result["score"][n]), f"{anomaly[1]}{anomaly[0]}",
+                       str(result["esum_raw"][n]), str(result["esum"][n])]
+            frame = super_frame(n, anomaly, sums[n], peaks[n], result["esum"][n], half)
+            fields.append(f"{frame:032x}")
+            fields += [str(v) for v in sums[n]] + [str(v) for v in peaks[n]]
+            f.write(" ".join(fields) + "\n")
+    with open(out / f"expected_dec_{name}.txt", "w") as f:
+        f.write(HEADER + "\n")
+        f.write("# x' of channels 0-63, err, distance bits, reconstruction bits, anomaly bits with "
+                "ANOMALY_MODE fields 0, 1, 2 and 3 (bit 1 then bit 0)\n")
+        modes = anomaly_modes(result["anomaly"], dec["recon"])
+        for n in range(SUPER_FRAMES):
+            fields = [str(v) for v in dec["grid"][n]] + [str(dec["err"][n])]
+            for bits in [result["anomaly"], dec["recon"]] + modes:
+                fields.append(f"{bits[n][1]}{bits[n][0]}")
+            f.write(" ".join(fields) + "\n")
+    return shifts, result, sums, peaks
+
+
+def super_report(name, shifts, result, sums, peaks):
+    codes = super_code(sums)
+    esum = result["esum"]
+    print(f"super-cell set {name}: ESUM_SHIFT {shifts['esum']}, energy fields at 0 "
+          f"{int((esum == 0).sum())}, 1 to 1,022 {int(((esum > 0) & (esum < 1023)).sum())} and "
+          f"1,023 {int((esum == 1023).sum())}, cells empty {int((sums == 0).sum())}, "
+          f"at 16 x 65,535 {int((sums == SUPER_SUM_MAX).sum())}, cells by code exponent "
+          f"{np.bincount((codes >> 3).reshape(-1), minlength=18).tolist()}, "
+          f"peaks at positions 0 to 15 {np.bincount(peaks.reshape(-1), minlength=16).tolist()}")
+
+
 def accuracy_frames():
     """Frames of scripts/onnx_accuracy.py: showers and noise in a random order."""
     rng = np.random.default_rng(ACCURACY_SEED)
@@ -1203,6 +1472,8 @@ def main():
                       for index, (name, spec) in enumerate(FORMAT_SETS.items())}
     best_results = {name: write_best_set(pathlib.Path(args.out), name, spec, args.seed, index)
                     for index, (name, spec) in enumerate(BEST_SETS.items())}
+    super_results = {name: write_super_set(pathlib.Path(args.out), name, spec, args.seed, index)
+                     for index, (name, spec) in enumerate(SUPER_SETS.items())}
     frames = accuracy_frames()
     accuracy_results = {name: write_accuracy_set(pathlib.Path(args.out), name, shape, args.seed,
                                                  index, frames)
@@ -1235,6 +1506,8 @@ def main():
         format_report(name, ACCURACY_SETS[name], shifts, result)
     for name, outcome in best_results.items():
         best_report(name, *outcome)
+    for name, outcome in super_results.items():
+        super_report(name, *outcome)
 
 
 if __name__ == "__main__":

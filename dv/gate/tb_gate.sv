@@ -161,7 +161,8 @@ module tb_gate;
   integer first_line;
   reg [63:0] dead_mask;
   reg [15:0] shape;
-  reg trig_payload;
+  reg [1:0] trig_payload;
+  reg payload_found;
   integer settings_mode;
   integer settings_found;
   integer settings_enc_shifts;
@@ -370,7 +371,8 @@ module tb_gate;
     begin
       file = open_case(file_name);
       found = 0;
-      trig_payload = 1'b0;
+      trig_payload = 2'd0;
+      payload_found = 1'b0;
       enc_shifts = 0;
       dec_shifts_found = 0;
       frames_value = -1;
@@ -437,8 +439,9 @@ module tb_gate;
                 shape[14] = value == 1;
               end
               "trig_payload": begin
-                in_range = value == 0 || value == 1;
-                trig_payload = value == 1;
+                in_range = value >= 0 && value <= 2;
+                trig_payload = value[1:0];
+                payload_found = 1'b1;
               end
               "anomaly_mode": settings_mode = value;
               "frames": frames_value = value;
@@ -814,9 +817,9 @@ module tb_gate;
       $sformat(settings_file, "settings_%0s.txt", format_name);
       read_settings(settings_file, settings_found, settings_enc_shifts, settings_dec_shifts,
                     case_frames);
-      if (settings_found != 14 + (dead_mask != 0) + trig_payload) begin
+      if (settings_found != 14 + (dead_mask != 0) + payload_found) begin
         $display("TEST FAILED gate: %0d settings in %0s, %0d wanted", settings_found,
-                 settings_file, 14 + (dead_mask != 0) + trig_payload);
+                 settings_file, 14 + (dead_mask != 0) + payload_found);
         $finish;
       end
       if (case_frames < 1 || case_frames > CaseFrames) begin
@@ -898,9 +901,9 @@ module tb_gate;
       register_write(RegShape, WriteBytes, mask_bytes);
       $display("SHAPE and DEAD_MASK written at cycle %0d", cycle);
       $fflush();
-      if (trig_payload) begin
-        register_write(RegTrigPayload, 1, 1);
-        $display("TRIG_PAYLOAD written at cycle %0d", cycle);
+      if (trig_payload != 0) begin
+        register_write(RegTrigPayload, 1, trig_payload);
+        $display("TRIG_PAYLOAD %0d written at cycle %0d", trig_payload, cycle);
       end
     end
 

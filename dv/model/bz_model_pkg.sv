@@ -18,7 +18,7 @@ package bz_model_pkg;
   typedef logic [7:0] bz_byte_queue_t[$];
 
   // register map version the model expects
-  localparam bit [7:0] ModelVersion = 8'h08;
+  localparam bit [7:0] ModelVersion = 8'h09;
 
   typedef enum int {
     FcGood,
@@ -191,6 +191,47 @@ package bz_model_pkg;
       if (entry_code[k] != 0) field[16*k+:16] = {6'(channel[k]), 10'(entry_code[k])};
     end
     return field;
+  endfunction
+
+  // sum of a cell of 16 saturated channels
+  localparam longint SuperCellFull = 16 * 65535;
+
+  // super cell of a channel and the channel's position inside it
+  function automatic int super_cell_of(int channel);
+    return 2 * ((channel / GridSize) / SuperSize) + (channel % GridSize) / SuperSize;
+  endfunction
+
+  function automatic int super_position_of(int channel);
+    return SuperSize * ((channel / GridSize) % SuperSize) + (channel % GridSize) % SuperSize;
+  endfunction
+
+  function automatic int super_channel_of(int number, int position);
+    int row = SuperSize * (number / 2) + position / SuperSize;
+    int col = SuperSize * (number % 2) + position % SuperSize;
+    return GridSize * row + col;
+  endfunction
+
+  // half-link code of a cell sum: the sum below 8, above it the exponent p - 2 of the
+  // leading one p in bits 7:3 and the three bits below the leading one in bits 2:0
+  function automatic int super_code_of(longint sum);
+    int lead = 0;
+    if (sum < 8) return int'(sum);
+    for (int b = 0; b < SuperSumWidth; b++) if (sum[b]) lead = b;
+    return ((lead - 2) << 3) | int'((sum >> (lead - 3)) & 7);
+  endfunction
+
+  // sum a code stands for, the lowest sum with that code
+  function automatic longint super_code_sum(int code);
+    int exponent = code >> 3;
+    if (exponent == 0) return longint'(code);
+    return longint'(8 + (code & 7)) << (exponent - 1);
+  endfunction
+
+  // highest sum with that code
+  function automatic longint super_code_top(int code);
+    int exponent = code >> 3;
+    if (exponent <= 1) return longint'(code);
+    return super_code_sum(code) + (longint'(1) << (exponent - 1)) - 1;
   endfunction
 
   // signed W-bit saturation, the result sign-extended
@@ -426,7 +467,10 @@ package bz_model_pkg;
           "dec_filters": cfg.shape.dec_filters = FilterCountWidth'(value - 1);
           "latent_bits": cfg.shape.latent_bits = LatentBitsWidth'(LatentWidth - value);
           "link_half": cfg.shape.link_half = (value != 0);
-          "trig_payload": cfg.trig_payload = (value != 0);
+          "trig_payload": begin
+            if (value < 0 || value > int'(PayloadSuper)) $error("trig_payload %0d out of range", value);
+            else cfg.trig_payload = TrigPayloadWidth'(value);
+          end
           "frames": frames = value;
           default: $error("unknown setting %s", name);
         endcase
@@ -707,6 +751,46 @@ package bz_model_pkg;
     return cases.size();
   endfunction
 
+  // cell sums and peaks that close each line of a super-cell set's expected file
+  class bz_super_expect;
+    longint sum[SuperCells];
+    int peak[SuperCells];
+  endclass
+
+  function automatic int load_super_expected(string path, ref bz_super_expect cells[$]);
+    int fd;
+    string line;
+    longint latent[NumLatents];
+    longint score;
+    bit [NumThresholds-1:0] anomaly;
+    longint esum_raw;
+    longint esum;
+    trig_frame_t frame;
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    while (!$feof(
+        fd
+    )) begin
+      bz_super_expect item = new();
+      line = "";
+      void'($fgets(line, fd));
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(
+              line,
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %b %d %d %h %d %d %d %d %d %d %d %d",
+              latent[0], latent[1], latent[2], latent[3], latent[4], latent[5], latent[6],
+              latent[7], latent[8], latent[9], latent[10], latent[11], latent[12], latent[13],
+              latent[14], latent[15], score, anomaly, esum_raw, esum, frame, item.sum[0],
+              item.sum[1], item.sum[2], item.sum[3], item.peak[0], item.peak[1], item.peak[2],
+              item.peak[3]
+          ) != 29)
+        return -1;
+      cells.push_back(item);
+    end
+    $fclose(fd);
+    return cells.size();
+  endfunction
+
   // one line of the NumPy decoder results
   class bz_dec_expect;
     longint grid[NumChannels];
@@ -798,6 +882,9 @@ package bz_model_pkg;
     int best_code[NumChannels];
     int best_channel[BestEntries];
     int best_entry_code[BestEntries];
+    // super cells from the same energies, cell k = 2a + b
+    longint super_sum[SuperCells];
+    int super_peak[SuperCells];
 
     // raw values packed as the 768-bit frame vector
     function frame_vector_t raw_vector();
@@ -823,24 +910,50 @@ package bz_model_pkg;
       return best_field_of(best_channel, best_entry_code, half ? BestEntriesHalf : BestEntries);
     endfunction
 
+    // full-link cells, cell k at bits 24k+23:24k with the peak above the sum
+    function bit [95:0] super_cells();
+      bit [95:0] field = '0;
+      for (int k = 0; k < SuperCells; k++)
+        field[SuperCellWidth*k+:SuperCellWidth] = {4'(super_peak[k]), 20'(super_sum[k])};
+      return field;
+    endfunction
+
+    // half-link codes, cell k at bits 8k+7:8k and 0 above
+    function bit [95:0] super_codes();
+      bit [95:0] field = '0;
+      for (int k = 0; k < SuperCells; k++)
+        field[SuperCodeWidth*k+:SuperCodeWidth] = 8'(super_code_of(super_sum[k]));
+      return field;
+    endfunction
+
+    // the unit's field, as its own copy of LINK_HALF chooses
+    function bit [95:0] super_field(bit half);
+      return half ? super_codes() : super_cells();
+    endfunction
+
     // Latent field of a frame in the given format, at bit 0. The encoder selects the payload
-    // with its copy of TRIG_PAYLOAD (select_best, -1 for the format's own) and the framer
-    // packs by the format's payload bit. When the two differ, the framer packs the list as
-    // if it were latents, or passes the latent vector on unchanged.
+    // with its copy of TRIG_PAYLOAD (select, -1 for the format's own), the super-cell unit
+    // forms its field by its copy of LINK_HALF (super_half, -1 for the format's) and the
+    // framer packs by the format's payload. The framer packs the latents only with payload
+    // 0 and passes any other field on, so a field selected under one value and packed under
+    // another is either packed W bits apart as if it held latents or passed on unchanged.
     function bit [95:0] latent_field(bz_trig_format_t format, int count = NumLatents,
-                                     int select_best = -1);
-      bit selected = (select_best < 0) ? format.payload : select_best[0];
+                                     int select = -1, int super_half = -1);
+      int selected = (select < 0) ? int'(format.payload) : select;
+      bit unit_half = (super_half < 0) ? format.link_half : super_half[0];
       bit [95:0] bits;
       longint as_latent[NumLatents];
-      if (selected && format.payload) return best_field(format.link_half);
-      if (!selected && !format.payload) return bz_trig_builder::pack_latents(latent, count, format);
-      if (!selected) begin
-        bits = 96'(latent_bits());
-        return format.link_half ? 96'(bits[31:0]) : bits;
+      case (selected)
+        PayloadBest: bits = best_bits();
+        PayloadSuper: bits = super_field(unit_half);
+        default: bits = 96'(latent_bits());
+      endcase
+      if (format.payload != PayloadLatents) return format.link_half ? 96'(bits[31:0]) : bits;
+      if (selected == PayloadBest || selected == PayloadSuper) begin
+        foreach (as_latent[k]) as_latent[k] = longint'(bits[6*k+:6]);
+        return bz_trig_builder::pack_latents(as_latent, count, format);
       end
-      bits = best_bits();
-      foreach (as_latent[k]) as_latent[k] = longint'(bits[6*k+:6]);
-      return bz_trig_builder::pack_latents(as_latent, count, format);
+      return bz_trig_builder::pack_latents(latent, count, format);
     endfunction
   endclass
 
@@ -918,6 +1031,28 @@ package bz_model_pkg;
       end
       best_list(res.best_code, BestEntries, res.best_channel, res.best_entry_code);
       res.esum = clamp(res.esum_raw >>> cfg.esum_shift, 0, 1023);
+
+      // super cells: the exact sum of the 16 energies and the first position of the highest
+      for (int k = 0; k < SuperCells; k++) begin
+        longint high = 0;
+        res.super_sum[k] = 0;
+        res.super_peak[k] = 0;
+        for (int position = 0; position < SuperSize * SuperSize; position++) begin
+          longint energy = res.best_energy[super_channel_of(k, position)];
+          res.super_sum[k] += energy;
+          if (energy > high) begin
+            high = energy;
+            res.super_peak[k] = position;
+          end
+        end
+      end
+      if (res.super_sum[0] + res.super_sum[1] + res.super_sum[2] + res.super_sum[3] != res.esum_raw)
+        $error("super-cell sums %0d %0d %0d %0d do not add up to the energy sum %0d",
+               res.super_sum[0], res.super_sum[1], res.super_sum[2], res.super_sum[3],
+               res.esum_raw);
+      foreach (res.super_sum[k])
+        if (res.super_sum[k] >= (longint'(1) << SuperSumWidth))
+          $error("super-cell sum %0d out of range", res.super_sum[k]);
 
       // convolution, every output out of the shape 0
       foreach (res.h[n]) begin
@@ -1338,8 +1473,10 @@ package bz_model_pkg;
     bz_trig_format_t format_other;
     bit format_open;
     bit format_final;
-    // TRIG_PAYLOAD of the encoder's copy in cycle 18, the register in cycle 17
-    bit select_best;
+    // TRIG_PAYLOAD of the encoder's copy in cycle 18, the register in cycle 17, and LINK_HALF
+    // of the super-cell unit's copy as it forms the codes
+    bit [TrigPayloadWidth-1:0] select_payload;
+    bit super_half;
     int latent_count;
     // PRBS generator before and after this frame, and the training it belongs to
     bit [6:0] prbs_before;
@@ -2454,6 +2591,8 @@ package bz_model_pkg;
     localparam longint RequestCycle = 30;
     // the framer counts a suspect data frame from a register loaded with the request
     localparam longint SuspectCountCycle = 31;
+    // the super-cell unit forms its field in cycle 6 with LINK_HALF of cycle 5
+    localparam longint SuperLinkCycle = 5;
 
     function new(bz_model_params parameters);
       params = parameters;
@@ -2556,11 +2695,22 @@ package bz_model_pkg;
       return slot_cycle(slot_number, 0) + 17;
     endfunction
 
-    function bit slot_select_best(longint slot_number);
+    function bit [TrigPayloadWidth-1:0] slot_select_payload(longint slot_number);
       bit open;
       bz_trig_format_t other;
       bz_trig_format_t value = format_at(select_cycle(slot_number), open, other);
       return value.payload;
+    endfunction
+
+    function longint super_link_cycle(longint slot_number);
+      return slot_cycle(slot_number, 0) + SuperLinkCycle;
+    endfunction
+
+    function bit slot_super_half(longint slot_number);
+      bit open;
+      bz_trig_format_t other;
+      bz_trig_format_t value = format_at(super_link_cycle(slot_number), open, other);
+      return value.link_half;
     endfunction
 
     function bz_trig_format_t slot_format(longint slot_number);
@@ -2595,7 +2745,8 @@ package bz_model_pkg;
             out.format,
             tag,
             out.enc.anomaly,
-            out.enc.latent_field(out.format, out.latent_count, int'(out.select_best)),
+            out.enc.latent_field(out.format, out.latent_count, int'(out.select_payload),
+                                 int'(out.super_half)),
             10'(out.enc.esum),
             out.suspect,
             1'b0
@@ -2637,9 +2788,11 @@ package bz_model_pkg;
       out.format_final = 1'b1;
       out.format_open = open;
       out.format_other = other;
-      if (value != out.format || slot_select_best(slot_number) != out.select_best) begin
+      if (value != out.format || slot_select_payload(slot_number) != out.select_payload ||
+          slot_super_half(slot_number) != out.super_half) begin
         out.format = value;
-        out.select_best = slot_select_best(slot_number);
+        out.select_payload = slot_select_payload(slot_number);
+        out.super_half = slot_super_half(slot_number);
         rebuild_from(slot_number);
       end
     endfunction
@@ -2755,7 +2908,8 @@ package bz_model_pkg;
       out.latent_count = shape_latents(cfg.shape);
       out.format = slot_format(slot);
       out.format_other = out.format;
-      out.select_best = slot_select_best(slot);
+      out.select_payload = slot_select_payload(slot);
+      out.super_half = slot_super_half(slot);
       out.prbs_before = prbs.state;
       build_frame(out);
       prbs.state = out.prbs_after;
@@ -3226,8 +3380,8 @@ package bz_model_pkg;
           else cfg.hist_setup = data[HistSetupWidth-1:0];
         end
         RegTrigPayload: begin
-          if (cfg.run) refuse(1'b0);
-          else cfg.trig_payload = data[0];
+          if (cfg.run || data[TrigPayloadWidth-1:0] == 2'd3) refuse(1'b0);
+          else cfg.trig_payload = data[TrigPayloadWidth-1:0];
         end
         RegWatchdog: begin
           if (cfg.run) refuse(1'b0);

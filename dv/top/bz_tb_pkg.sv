@@ -560,6 +560,12 @@ package bz_tb_pkg;
     int           entries;
     bit   [  5:0] channel [BestEntries];
     bit   [  9:0] code    [BestEntries];
+    // super cells of a data frame sent while TRIG_PAYLOAD selects them: sum and peak of each
+    // cell on the full link, the code of each sum on the half link
+    bit           super_cells;
+    bit   [ 19:0] cell_sum [SuperCells];
+    bit   [  3:0] cell_peak[SuperCells];
+    bit   [  7:0] cell_code[SuperCells];
   endclass
   // verilator lint_on UNUSEDSIGNAL
 
@@ -588,6 +594,11 @@ package bz_tb_pkg;
     bit                   best;
     int unsigned          best_frames;
     int unsigned          list_errors;
+    // the same for the super cells, with ESUM_SHIFT as last written
+    bit [TrigPayloadWidth-1:0] payload;
+    bit [EsumShiftWidth-1:0] esum_shift = EsumShiftReset;
+    int unsigned          super_frames;
+    int unsigned          cell_errors;
     // own PRBS-7 sequence, checked frame by frame
     bz_prbs7              prbs;
     bit                   prbs_running;
@@ -610,6 +621,14 @@ package bz_tb_pkg;
       words = 0;
       next_slot = 0;
       prbs_running = 0;
+    endfunction
+
+    // what the latent field of a data frame carries, and the shift of its energy field
+    function void set_payload(input bit [TrigPayloadWidth-1:0] value,
+                              input bit [EsumShiftWidth-1:0] shift);
+      payload = value;
+      best = (value == PayloadBest);
+      esum_shift = shift;
     endfunction
 
     function int unsigned training_frames(input bit half);
@@ -710,6 +729,58 @@ package bz_tb_pkg;
       end
     endfunction
 
+    // Super cells of a data frame. On the full link a cell without energy must have peak 0,
+    // and the four sums shifted by ESUM_SHIFT and limited to 1,023 must give the energy
+    // field. On the half link no code may exceed that of 16 x 65,535, and the energy field
+    // must lie within the bounds that the codes set. A suspect frame may have been selected
+    // or packed under another payload, so only its cells are kept.
+    function void decode_super(bz_trig_frame decoded, input longint cycle);
+      logic [95:0] field;
+      longint total;
+      longint low;
+      longint high;
+      longint energy;
+      field = decoded.half ? 96'(decoded.bits[51:20]) : decoded.bits[115:20];
+      energy = longint'(decoded.bits[19:10]);
+      decoded.super_cells = 1;
+      super_frames++;
+      total = 0;
+      low = 0;
+      high = 0;
+      for (int k = 0; k < SuperCells; k++) begin
+        decoded.cell_sum[k] = decoded.half ? '0 : field[SuperCellWidth*k+:SuperSumWidth];
+        decoded.cell_peak[k] = decoded.half ? '0 :
+            field[SuperCellWidth*k+SuperSumWidth+:SuperPeakWidth];
+        decoded.cell_code[k] = decoded.half ? field[SuperCodeWidth*k+:SuperCodeWidth] : '0;
+        total += longint'(decoded.cell_sum[k]);
+        low += super_code_sum(int'(decoded.cell_code[k]));
+        high += super_code_top(int'(decoded.cell_code[k]));
+        if (decoded.suspect) continue;
+        if (!decoded.half && decoded.cell_sum[k] == 0 && decoded.cell_peak[k] != 0) begin
+          cell_errors++;
+          error($sformatf("slot %0d cell %0d without energy has peak %0d", decoded.slot, k,
+                          decoded.cell_peak[k]), cycle);
+        end
+        if (decoded.half && decoded.cell_code[k] > super_code_of(SuperCellFull)) begin
+          cell_errors++;
+          error($sformatf("slot %0d cell %0d code %h above that of 16 x 65,535", decoded.slot, k,
+                          decoded.cell_code[k]), cycle);
+        end
+      end
+      if (decoded.suspect) return;
+      if (!decoded.half && energy != clamp(total >>> esum_shift, 0, 1023)) begin
+        cell_errors++;
+        error($sformatf("slot %0d energy field %0d, cells add up to %0d at ESUM_SHIFT %0d",
+                        decoded.slot, energy, total, esum_shift), cycle);
+      end
+      if (decoded.half && (energy < clamp(low >>> esum_shift, 0, 1023) ||
+                           energy > clamp(high >>> esum_shift, 0, 1023))) begin
+        cell_errors++;
+        error($sformatf("slot %0d energy field %0d outside %0d to %0d that the codes %h give at ESUM_SHIFT %0d",
+                        decoded.slot, energy, low, high, field[31:0], esum_shift), cycle);
+      end
+    endfunction
+
     // the four words of a slot, decoded on the full or the half link
     function bz_trig_frame decode(input longint cycle);
       bz_trig_frame decoded;
@@ -754,7 +825,8 @@ package bz_tb_pkg;
       else full_frames++;
       if (decoded.crc_ok && !decoded.data) check_payload(decoded, cycle);
       if (decoded.crc_ok && decoded.data) prbs_running = 0;
-      if (decoded.crc_ok && decoded.data && best) decode_list(decoded, cycle);
+      if (decoded.crc_ok && decoded.data && payload == PayloadBest) decode_list(decoded, cycle);
+      if (decoded.crc_ok && decoded.data && payload == PayloadSuper) decode_super(decoded, cycle);
       return decoded;
     endfunction
 
@@ -1578,7 +1650,7 @@ package bz_tb_pkg;
       ro_rx.restart();
       chain.reset();
       regs.reset();
-      trig_rx.best = 1'b0;
+      trig_rx.set_payload(PayloadLatents, EsumShiftReset);
       coverage.restart();
       cal_seen.delete();
       pending_cycle.delete();
@@ -1608,7 +1680,7 @@ package bz_tb_pkg;
       run_state = chain.cfg.run;
       chain.cfg = regs.cfg;
       chain.cfg.run = run_state;
-      trig_rx.best = regs.cfg.trig_payload;
+      trig_rx.set_payload(regs.cfg.trig_payload, regs.cfg.esum_shift);
     endfunction
 
     // A transfer that reaches SHAPE's high byte or TRIG_PAYLOAD may change the trigger
@@ -1675,7 +1747,8 @@ package bz_tb_pkg;
         end
         if (address == RegTrigPayload) begin
           found = 1;
-          if (!regs.cfg.run) predicted.payload = data[i][0];
+          if (!regs.cfg.run && data[i][TrigPayloadWidth-1:0] != 2'd3)
+            predicted.payload = data[i][TrigPayloadWidth-1:0];
         end
         address = regs.next_pointer(address);
       end

@@ -244,7 +244,7 @@ module tb_model;
     bit [7:0] expected_reset[bit [7:0]];
     expected_reset = '{
         8'h00: 8'hB2,
-        8'h01: 8'h08,
+        8'h01: 8'h09,
         8'h02: 8'h00,
         8'h03: 8'h00,
         8'h08: 8'd64,
@@ -1243,10 +1243,445 @@ module tb_model;
       check(frame[115:20] == field && frame[127:126] == TrigHeaderData &&
               frame[19:10] == 10'(res.esum) && bz_model_crc::crc8_frame(frame) == frame[7:0],
             $sformatf("slot %0d field %h, expected %h", s, frame[115:20], field));
-      check(chain.history[s].select_best == (s >= 21 && s <= 45) &&
-              chain.history[s].format.payload == (s >= 18 && s <= 42),
+      check(chain.history[s].select_payload == ((s >= 21 && s <= 45) ? PayloadBest :
+                                                                        PayloadLatents) &&
+              chain.history[s].format.payload == ((s >= 18 && s <= 42) ? PayloadBest :
+                                                                         PayloadLatents),
             $sformatf("slot %0d selected and packed payload", s));
     end
+  endtask
+
+  // TRIG_PAYLOAD takes 0 to 2 in the configuration state; 3 and every write in the run
+  // state are refused, and the register keeps its value
+  task automatic check_payload_register();
+    bz_model_params store = new();
+    bz_reg_model regs = new(store);
+    bit [7:0] none[$];
+    bit [7:0] data[$];
+    regs.i2c_write(RegVersion, none);
+    regs.i2c_read(1, data);
+    check(data[0] == 8'h09, $sformatf("VERSION reads %h", data[0]));
+    regs.i2c_write(RegTrigPayload, '{8'h02});
+    regs.i2c_write(RegTrigPayload, none);
+    regs.i2c_read(1, data);
+    check(regs.cfg.trig_payload == PayloadSuper && data[0] == 8'h02 &&
+            regs.counts[CntRefusedWrites] == 0 && cfg_format(regs.cfg).payload == PayloadSuper,
+          "TRIG_PAYLOAD 2 taken");
+    regs.i2c_write(RegTrigPayload, '{8'h03});
+    regs.i2c_write(RegTrigPayload, none);
+    regs.i2c_read(1, data);
+    check(regs.cfg.trig_payload == PayloadSuper && data[0] == 8'h02 &&
+            regs.counts[CntRefusedWrites] == 1 && regs.sticky[StickyRefused] &&
+            !regs.sticky[StickyLatencyRefused] && !regs.sticky[StickyShapeRefused],
+          "TRIG_PAYLOAD 3 refused, the value kept");
+    regs.i2c_write(RegTrigPayload, '{8'h01});
+    check(regs.cfg.trig_payload == PayloadBest && regs.counts[CntRefusedWrites] == 1,
+          "TRIG_PAYLOAD 1 taken after a refusal");
+    regs.i2c_write(RegTrigPayload, '{8'h00});
+    check(regs.cfg.trig_payload == PayloadLatents, "TRIG_PAYLOAD 0 taken");
+    regs.i2c_write(RegCtrl, '{8'h01});
+    regs.enter_run();
+    regs.i2c_write(RegTrigPayload, '{8'h02});
+    regs.i2c_write(RegTrigPayload, '{8'h03});
+    check(regs.cfg.trig_payload == PayloadLatents && regs.counts[CntRefusedWrites] == 3,
+          "TRIG_PAYLOAD writes refused in the run state");
+  endtask
+
+  // super-cell code by its definition: the leading one p from $clog2, exponent p - 2 and
+  // S[p-1:p-3] as mantissa
+  function automatic int super_code_by_definition(longint sum);
+    int lead;
+    if (sum < 8) return int'(sum);
+    lead = $clog2(sum + 1) - 1;
+    return ((lead - 2) * 8) + int'((sum >> (lead - 3)) % 8);
+  endfunction
+
+  task automatic check_super_code();
+    int previous;
+    int wrong;
+    int differ;
+    check(super_code_of(0) == 0 && super_code_of(7) == 7 && super_code_of(8) == 8 &&
+            super_code_of(15) == 15 && super_code_of(16) == 16 && super_code_of(300) == 8'h31 &&
+            super_code_of(70000) == 8'h70 && super_code_of(SuperCellFull) == 8'h8F &&
+            super_code_of((longint'(1) << SuperSumWidth) - 1) == 8'h8F,
+          "codes of 0, 7, 8, 15, 16, 300, 70,000, 1,048,560 and 2^20 - 1");
+    check(super_code_of(17) == 8'h10 && super_code_sum(8'h10) == 16 &&
+            super_code_of(65535) == 8'h6F && super_code_sum(8'h6F) == 61440 &&
+            super_code_sum(8'h8F) == 983040,
+          "sums that the codes of 17, 65,535 and 1,048,560 stand for");
+
+    // first and last sum of every exponent
+    for (int exponent = 1; exponent <= 17; exponent++) begin
+      longint low = longint'(1) << (exponent + 2);
+      longint high = (longint'(2) << (exponent + 2)) - 1;
+      check(super_code_of(low) == exponent * 8 && super_code_of(high) == exponent * 8 + 7,
+            $sformatf("first sum %0d and last sum %0d of exponent %0d", low, high, exponent));
+      check(super_code_sum(exponent * 8 + 5) == (longint'(8 + 5) << (exponent - 1)),
+            $sformatf("sum of code %0d", exponent * 8 + 5));
+    end
+
+    // Every 20-bit sum: the definition, never decreasing, the sum between the lowest and
+    // highest sum of its code, nothing lost below 16, and the package's function the same.
+    previous = 0;
+    wrong = 0;
+    differ = 0;
+    for (longint sum = 0; sum < (longint'(1) << SuperSumWidth); sum++) begin
+      int code = super_code_of(sum);
+      if (code != super_code_by_definition(sum) || code < previous || code > 8'h8F) wrong++;
+      else if (super_code_sum(code) > sum || super_code_top(code) < sum) wrong++;
+      else if (sum < 16 && super_code_sum(code) != sum) wrong++;
+      if (int'(super_code(SuperSumWidth'(sum))) != code) differ++;
+      previous = code;
+    end
+    check(wrong == 0, $sformatf("%0d of 2^20 sums with a wrong code", wrong));
+    check(differ == 0, $sformatf("bz_pkg::super_code differs from the model on %0d sums", differ));
+  endtask
+
+  // capture with PED 0, ZS 0 and GAIN 16, so that the energy is the sample
+  function automatic bz_model_params unit_gain_capture();
+    bz_model_params params = new();
+    for (int c = 0; c < NumChannels; c++) params.words[ParamGainBase+c] = 16'd16;
+    params.words[ParamScaleAddr] = 16'd1;
+    return params;
+  endfunction
+
+  // reference cells from rows and columns, the first position of the highest energy
+  function automatic void cells_by_grid(bz_enc_result res, bit [NumChannels-1:0] mask,
+                                        output longint sum[SuperCells],
+                                        output int peak[SuperCells]);
+    longint high[SuperCells];
+    for (int k = 0; k < SuperCells; k++) begin
+      sum[k] = 0;
+      peak[k] = 0;
+      high[k] = 0;
+    end
+    for (int row = 0; row < GridSize; row++) begin
+      for (int col = 0; col < GridSize; col++) begin
+        int k = 2 * (row / 4) + col / 4;
+        longint energy = mask[8*row+col] ? 0 : res.e[8*row+col];
+        sum[k] += energy;
+        if (energy > high[k]) begin
+          high[k] = energy;
+          peak[k] = 4 * (row % 4) + col % 4;
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit cells_are(bz_enc_result res, longint sum0, longint sum1, longint sum2,
+                                   longint sum3, int peak0, int peak1, int peak2, int peak3);
+    return res.super_sum[0] == sum0 && res.super_sum[1] == sum1 && res.super_sum[2] == sum2 &&
+        res.super_sum[3] == sum3 && res.super_peak[0] == peak0 && res.super_peak[1] == peak1 &&
+        res.super_peak[2] == peak2 && res.super_peak[3] == peak3;
+  endfunction
+
+  function automatic bit cells_match(bz_enc_result res, bit [NumChannels-1:0] mask,
+                                     string name);
+    longint sum[SuperCells];
+    int peak[SuperCells];
+    bit same;
+    cells_by_grid(res, mask, sum, peak);
+    same = cells_are(res, sum[0], sum[1], sum[2], sum[3], peak[0], peak[1], peak[2], peak[3]) &&
+        sum[0] + sum[1] + sum[2] + sum[3] == res.esum_raw;
+    check(same, $sformatf("%s: cells %p peaks %p, by the grid %p %p, energy sum %0d", name,
+                          res.super_sum, res.super_peak, sum, peak, res.esum_raw));
+    return same;
+  endfunction
+
+  task automatic check_super_cells();
+    bz_model_params params = unit_gain_capture();
+    bz_cfg_t cfg = bz_model_params::default_cfg();
+    bz_model_frame frame = new();
+    bz_model_rng rng = new(64'h5EED_5CE1);
+    bz_enc_result res;
+    int matched;
+    int corners[8] = '{0, 3, 4, 7, 56, 59, 60, 63};
+    int cell_of_corner[8] = '{0, 0, 1, 1, 2, 2, 3, 3};
+    int position_of_corner[8] = '{0, 3, 0, 3, 12, 15, 12, 15};
+
+    // geometry: cell k = 2a + b, and the channel of each position
+    foreach (corners[i])
+      check(super_cell_of(corners[i]) == cell_of_corner[i] &&
+              super_position_of(corners[i]) == position_of_corner[i],
+            $sformatf("channel %0d in cell %0d at %0d", corners[i], super_cell_of(corners[i]),
+                      super_position_of(corners[i])));
+    check(super_cell_of(27) == 0 && super_position_of(27) == 15 && super_cell_of(36) == 3 &&
+            super_position_of(36) == 0, "channels 27 and 36 either side of the centre");
+    for (int c = 0; c < NumChannels; c++)
+      check(super_channel_of(super_cell_of(c), super_position_of(c)) == c,
+            $sformatf("channel %0d from its cell and position", c));
+
+    // energy c + 1 on channel c: each cell's last position is its peak
+    foreach (frame.x[c]) frame.x[c] = sample_t'(c + 1);
+    res = bz_encoder_model::encode(params, cfg, frame);
+    check(cells_are(res, 232, 296, 744, 808, 15, 15, 15, 15),
+          $sformatf("rising energies: %p %p", res.super_sum, res.super_peak));
+    void'(cells_match(res, cfg.dead_mask, "rising energies"));
+
+    // equal energies give peak 0, and no energy leaves a zero field
+    foreach (frame.x[c]) frame.x[c] = 12'd100;
+    res = bz_encoder_model::encode(params, cfg, frame);
+    check(cells_are(res, 1600, 1600, 1600, 1600, 0, 0, 0, 0), "equal energies");
+    foreach (frame.x[c]) frame.x[c] = 12'd0;
+    res = bz_encoder_model::encode(params, cfg, frame);
+    check(res.super_cells() == '0 && res.super_codes() == '0, "no energy");
+
+    // Cell 1 at equal energies in its upper rows (position 2) and lower rows (position 9),
+    // cell 2 higher in the lower rows (position 12), cell 3 with its highest channel masked
+    foreach (frame.x[c]) frame.x[c] = 12'd10;
+    frame.x[super_channel_of(1, 2)] = 12'd3000;
+    frame.x[super_channel_of(1, 9)] = 12'd3000;
+    frame.x[super_channel_of(2, 3)] = 12'd3000;
+    frame.x[super_channel_of(2, 12)] = 12'd3001;
+    frame.x[super_channel_of(3, 5)] = 12'd4000;
+    frame.x[super_channel_of(3, 6)] = 12'd20;
+    cfg.dead_mask[super_channel_of(3, 5)] = 1'b1;
+    res = bz_encoder_model::encode(params, cfg, frame);
+    check(cells_are(res, 160, 6140, 6141, 160, 0, 2, 12, 6),
+          $sformatf("ties and masked peak: %p %p", res.super_sum, res.super_peak));
+    void'(cells_match(res, cfg.dead_mask, "ties and masked peak"));
+
+    // every channel at 65,535, with one channel of cell 2 masked
+    for (int c = 0; c < NumChannels; c++) params.words[ParamGainBase+c] = 16'h03FF;
+    foreach (frame.x[c]) frame.x[c] = 12'd4095;
+    cfg.dead_mask = '0;
+    cfg.dead_mask[super_channel_of(2, 0)] = 1'b1;
+    res = bz_encoder_model::encode(params, cfg, frame);
+    check(cells_are(res, SuperCellFull, SuperCellFull, SuperCellFull - 65535, SuperCellFull, 0, 0,
+                    1, 0) && res.super_codes() == 96'h8F8E_8F8F,
+          $sformatf("saturated frame: %p %p codes %h", res.super_sum, res.super_peak,
+                    res.super_codes()));
+
+    // drawn frames against the grid, with ties from a few levels
+    params = unit_gain_capture();
+    for (int c = 0; c < NumChannels; c++)
+      params.words[ParamZsThresholdBase+c] = 16'(rng.range(0, 300));
+    matched = 0;
+    for (int n = 0; n < 300; n++) begin
+      int levels[4] = '{0, 250, 1000, 4095};
+      cfg.dead_mask = '0;
+      for (int c = 0; c < NumChannels; c++) begin
+        frame.x[c] = sample_t'((n % 2 == 0) ? levels[rng.range(0, 3)] : rng.range(0, 4095));
+        cfg.dead_mask[c] = (rng.range(0, 9) == 0);
+      end
+      res = bz_encoder_model::encode(params, cfg, frame);
+      matched += cells_match(res, cfg.dead_mask, $sformatf("drawn frame %0d", n));
+    end
+    check(matched == 300, "every drawn frame equal to the grid's cells");
+  endtask
+
+  // fields and frames of one result worked by hand: sums 5, 300, 70,000 and 1,048,560
+  task automatic check_super_field();
+    bz_enc_result res = new();
+    bz_trig_format_t format;
+    trig_frame_t frame;
+    bit [95:0] cells;
+    bit [95:0] packed_cells;
+    res.super_sum = '{5, 300, 70000, SuperCellFull};
+    res.super_peak = '{1, 15, 0, 9};
+    cells = {4'd9, 20'hFFFF0, 4'd0, 20'd70000, 4'd15, 20'd300, 4'd1, 20'd5};
+    check(res.super_cells() == cells, $sformatf("full field %h", res.super_cells()));
+    check(res.super_codes() == 96'h8F70_3105, $sformatf("half field %h", res.super_codes()));
+    check(res.super_field(1'b0) == cells && res.super_field(1'b1) == 96'h8F70_3105,
+          "field by the unit's link");
+    format = TrigFormatReset;
+    format.payload = PayloadSuper;
+    check(res.latent_field(format) == cells, "full latent field");
+    frame = bz_trig_builder::data_frame_in(format, 8'h33, 2'b01, res.latent_field(format),
+                                           10'd1023, 1'b0, 1'b0);
+    check(frame[115:20] == cells && frame[127:116] == {TrigHeaderData, 8'h33, 2'b01} &&
+            bz_model_crc::crc8_frame(frame) == frame[7:0], "full frame of the cells");
+    format.link_half = 1'b1;
+    format.latent_bits = 3'd2;
+    check(res.latent_field(format) == 96'h8F70_3105, "half latent field");
+    frame = bz_trig_builder::data_frame_in(format, 8'h33, 2'b01, res.latent_field(format),
+                                           10'd511, 1'b0, 1'b0);
+    check(frame[127:64] == '0 && frame[51:20] == 32'h8F70_3105 &&
+            bz_model_crc::crc8_half(frame) == frame[7:0], "half frame of the codes");
+
+    // the unit's field on the other link, and the field packed as 4-bit latents
+    check(res.latent_field(format, NumLatents, PayloadSuper, 0) == 96'(cells[31:0]),
+          "cells of a full-link unit on the half link");
+    format.link_half = 1'b0;
+    check(res.latent_field(format, NumLatents, PayloadSuper, 1) == 96'h8F70_3105,
+          "codes of a half-link unit on the full link");
+    format.payload = PayloadLatents;
+    packed_cells = '0;
+    for (int k = 0; k < 16; k++) packed_cells[4*k+:4] = cells[6*k+:4];
+    check(res.latent_field(format, 16, PayloadSuper) == packed_cells,
+          "cells packed as 4-bit latents");
+  endtask
+
+  // TRIG_PAYLOAD to the super cells at cycle 100, the list at 200, the super cells at 300
+  // and the latents at 400, 4-bit latents on the full link. The encoder selects by the value
+  // of cycle 17 and the framer packs by that of cycle 29.
+  task automatic check_super_chain();
+    bz_model_params params = new();
+    bz_chain_model chain;
+    bz_trig_format_t formats[5];
+    int change[5] = '{-1, 100, 200, 300, 400};
+    int payloads[5] = '{PayloadLatents, PayloadSuper, PayloadBest, PayloadSuper, PayloadLatents};
+    trig_frame_t frame;
+    bit [95:0] field;
+    bit [95:0] selected;
+    longint as_latent[NumLatents];
+    params.draw(13);
+    chain = new(params);
+    chain.cfg = bz_model_params::draw_cfg();
+    chain.cfg.align_len = 8'd0;
+    chain.cfg.prbs_len = 16'd0;
+    chain.cfg.shape = make_format_shape(2, 8, 16, 8, 4, 1'b0);
+    foreach (formats[i]) begin
+      formats[i] = cfg_format(chain.cfg);
+      formats[i].payload = TrigPayloadWidth'(payloads[i]);
+      chain.note_format(change[i], change[i], formats[i]);
+    end
+    chain.note_run(0, 1'b1);
+    for (int s = 0; s < 110; s++) void'(format_step(chain));
+    for (int s = 10; s < 105; s++) begin
+      bz_enc_result res = chain.history[s].enc;
+      int select = 0;
+      int pack = 0;
+      foreach (change[i]) begin
+        if (4 * s + 17 >= change[i]) select = payloads[i];
+        if (4 * s + 29 >= change[i]) pack = payloads[i];
+      end
+      case (select)
+        PayloadBest: selected = res.best_bits();
+        PayloadSuper: selected = res.super_cells();
+        default: selected = 96'(res.latent_bits());
+      endcase
+      if (pack != PayloadLatents) field = selected;
+      else begin
+        foreach (as_latent[k]) as_latent[k] = (select == PayloadLatents) ? res.latent[k] :
+            longint'(selected[6*k+:6]);
+        field = bz_trig_builder::pack_latents(as_latent, 16, formats[0]);
+      end
+      frame = chain.frame(s);
+      check(frame[115:20] == field && frame[19:10] == 10'(res.esum) &&
+              bz_model_crc::crc8_frame(frame) == frame[7:0],
+            $sformatf("slot %0d (select %0d, pack %0d) field %h, expected %h", s, select, pack,
+                      frame[115:20], field));
+      check(chain.history[s].select_payload == select && chain.history[s].format.payload == pack
+              && !chain.history[s].super_half,
+            $sformatf("slot %0d selected and packed payload", s));
+    end
+    check(chain.history[93].select_payload == PayloadSuper &&
+            chain.history[93].format.payload == PayloadLatents &&
+            chain.history[68].select_payload == PayloadBest &&
+            chain.history[68].format.payload == PayloadSuper, "slots of mixed payloads met");
+  endtask
+
+  // Super cells on the half link, LINK_HALF to the full link at cycle 100. The framer packs
+  // by LINK_HALF of cycle 29 and the unit forms its field with that of an earlier cycle, so
+  // from slot 18 the codes go out on the full link until the unit takes the change.
+  task automatic check_super_link_chain();
+    bz_model_params params = new();
+    bz_chain_model chain;
+    bz_trig_format_t half;
+    bz_trig_format_t full;
+    trig_frame_t frame;
+    int first_cells = int'((100 - bz_chain_model::SuperLinkCycle + 3) / 4);
+    params.draw(14);
+    chain = new(params);
+    chain.cfg = bz_model_params::draw_cfg();
+    chain.cfg.align_len = 8'd0;
+    chain.cfg.prbs_len = 16'd0;
+    chain.cfg.shape = make_format_shape(2, 8, 8, 8, 4, 1'b1);
+    chain.cfg.trig_payload = PayloadSuper;
+    half = cfg_format(chain.cfg);
+    full = half;
+    full.link_half = 1'b0;
+    chain.note_format(-1, -1, half);
+    chain.note_format(100, 100, full);
+    chain.note_run(0, 1'b1);
+    check(first_cells > 18 && first_cells < 30, $sformatf("first slot of cells %0d", first_cells));
+    for (int s = 0; s < 40; s++) void'(format_step(chain));
+    for (int s = 10; s < 35; s++) begin
+      bz_enc_result res = chain.history[s].enc;
+      bit [95:0] codes = res.super_codes();
+      frame = chain.frame(s);
+      if (s <= 17)
+        check(frame[127:64] == '0 && frame[51:20] == codes[31:0] &&
+                bz_model_crc::crc8_half(frame) == frame[7:0], $sformatf("slot %0d codes", s));
+      else if (s < first_cells)
+        check(frame[115:20] == res.super_codes() && bz_model_crc::crc8_frame(frame) == frame[7:0],
+              $sformatf("slot %0d codes on the full link", s));
+      else
+        check(frame[115:20] == res.super_cells() && bz_model_crc::crc8_frame(frame) == frame[7:0],
+              $sformatf("slot %0d cells", s));
+      check(chain.history[s].super_half == (s < first_cells) &&
+              chain.history[s].format.link_half == (s <= 17),
+            $sformatf("slot %0d links of the unit and the framer", s));
+    end
+  endtask
+
+  // NumPy super-cell set against the model: cells, energy sum, score, err and frame
+  task automatic check_super_vectors(string name);
+    bz_model_params params = new();
+    bz_cfg_t cfg = bz_model_params::default_cfg();
+    bz_model_frame frames[$];
+    bz_case_expect cases[$];
+    bz_dec_expect dec_cases[$];
+    bz_super_expect cells[$];
+    bz_trig_format_t format;
+    string dir = cases_dir();
+    int frame_count;
+    int compared = 0;
+    int saturated = 0;
+
+    if (!params.load_hex({dir, "/params_", name, ".hex"}) ||
+        !params.load_dec_hex({dir, "/dec_params_", name, ".hex"}))
+      $fatal(1, "words of super-cell set %s", name);
+    frame_count = bz_model_params::load_settings({dir, "/settings_", name, ".txt"}, cfg);
+    if (load_frames({dir, "/frames_", name, ".hex"}, frames) != frame_count ||
+        load_expected({dir, "/expected_", name, ".txt"}, cases) != frame_count ||
+        load_super_expected({dir, "/expected_", name, ".txt"}, cells) != frame_count ||
+        load_dec_expected({dir, "/expected_dec_", name, ".txt"}, dec_cases) != frame_count)
+      $fatal(1, "super-cell set %s does not match its frame count %0d", name, frame_count);
+    if (frame_count < 100) $fatal(1, "super-cell set %s has %0d frames", name, frame_count);
+    check(cfg.trig_payload == PayloadSuper && cfg.dead_mask != '0 && decoder_enabled(cfg),
+          {"payload, mask and mode of set ", name});
+    format = cfg_format(cfg);
+
+    foreach (frames[n]) begin
+      bz_enc_result res = bz_encoder_model::encode(params, cfg, frames[n]);
+      trig_frame_t frame;
+      bit [127:0] words;
+      bit [NumThresholds-1:0] anomaly;
+      longint total;
+      @(posedge clk);
+      total = 0;
+      for (int k = 0; k < SuperCells; k++) begin
+        check(res.super_sum[k] == cells[n].sum[k] && res.super_peak[k] == cells[n].peak[k],
+              $sformatf("%s frame %0d cell %0d: sum %0d peak %0d, NumPy %0d %0d", name, n, k,
+                        res.super_sum[k], res.super_peak[k], cells[n].sum[k], cells[n].peak[k]));
+        total += cells[n].sum[k];
+        if (res.super_sum[k] == SuperCellFull) saturated++;
+      end
+      check(total == res.esum_raw && total == cases[n].esum_raw,
+            $sformatf("%s frame %0d: cells add up to %0d, energy sum %0d, NumPy %0d", name, n,
+                      total, res.esum_raw, cases[n].esum_raw));
+      check(res.esum == cases[n].esum && res.score == cases[n].score &&
+              res.distance == cases[n].anomaly && res.err == dec_cases[n].err,
+            $sformatf("%s frame %0d energy sum, score, distance bits or err", name, n));
+      for (int t = 0; t < NumThresholds; t++)
+        anomaly[t] = dec_cases[n].anomaly[cfg.anomaly_mode[t]][t];
+      check(res.anomaly == anomaly, $sformatf("%s frame %0d anomaly bits", name, n));
+      frame = bz_trig_builder::data_frame_in(format, 8'(n), res.distance, res.latent_field(format),
+                                             10'(res.esum), 1'b0, 1'b0);
+      for (int q = 0; q < WordsPerFrame; q++)
+        words[127-32*q-:32] = bz_trig_builder::link_word(frame, format.link_half, q);
+      check(words == cases[n].frame, $sformatf("%s frame %0d link words %h, NumPy %h", name, n,
+                                                words, cases[n].frame));
+      if (!format.link_half)
+        check(frame[19:10] == 10'(clamp(total >>> cfg.esum_shift, 0, 1023)),
+              $sformatf("%s frame %0d energy field %0d from the cells", name, n, frame[19:10]));
+      compared++;
+    end
+    check(compared == frame_count && saturated > 0, $sformatf("%s: every vector compared", name));
+    $display("super-cell vectors compared in %s (%s link, ESUM_SHIFT %0d): %0d, cells at 16 x 65,535 %0d",
+             name, format.link_half ? "half" : "full", cfg.esum_shift, compared, saturated);
   endtask
 
   // latents of a 3-bit width are the 6-bit ones saturated to -4 to 3
@@ -1774,6 +2209,15 @@ module tb_model;
     check_shape_rule();
     check_format_chain();
     check_payload_chain();
+    check_payload_register();
+    check_super_code();
+    check_super_cells();
+    check_super_field();
+    check_super_chain();
+    check_super_link_chain();
+    check_super_vectors("super_full");
+    check_super_vectors("super_full_s0");
+    check_super_vectors("super_half");
     check_latent_width();
     check_hist_bins();
     check_hist_counting();
