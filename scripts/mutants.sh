@@ -40,6 +40,7 @@ test_of() {
     rtl/framer/*) echo unit-framer ;;
     rtl/encoder/bz_capture*|rtl/encoder/bz_param_bank*) echo unit-capture ;;
     rtl/encoder/bz_best*) echo unit-best ;;
+    rtl/encoder/bz_super*) echo unit-super ;;
     rtl/encoder/bz_conv*) echo unit-conv ;;
     rtl/encoder/bz_dense*|rtl/encoder/bz_scorer*) echo unit-dense ;;
     rtl/encoder/*) echo unit-encoder ;;

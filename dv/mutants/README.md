@@ -48,6 +48,8 @@ of one change. A file that the revision does not hold counts as added whole.
 | M100 | 15 | one control row in the framer's packing of the list (`draw 1 15 control` with `DRAW_CONTROL` naming `bz_trig_framer.sv` and the revision of seed 14), because no row of seed 14 fell in the framer |
 | M101 | 16 | one datapath row in place of M99 (`draw 1 16 datapath` with the files and revision of seed 14) |
 | M102 | 17 | one control row in place of M86 (`draw 1 17 control` with `DRAW_SINCE=c5f225e` and `DRAW_CONTROL` naming `bz_watchdog.sv`, `bz_accept_ctrl.sv` and the register file) |
+| M103 to M108 | 18 | lines added by the super-cell payload (`draw 6 18` with `DRAW_SINCE=b22248f`): control rows from the register file, the framer and `bz_encoder.sv`, datapath rows from `bz_super_cells.sv` |
+| M109 to M111 | 19 | three control rows in place of M94, M95 and M100 (`draw 3 19 control` with the files and revision of seed 18) |
 
 ## Rows that leave the table
 
@@ -74,3 +76,6 @@ highest number in `table.tsv` and `removed.tsv`, so a number is never reused.
 | M85 | does not build, because the unit testbench upsets the copies of each reset line in `g_line[s].g_copy[k]`, which the mutated loop no longer generates |
 | M86 | its line went when the grid-hold branch of the watchdog's record stopped setting the slot flag, which no unit reads before the record locks again |
 | M99 | does not build, because the unit testbench deposits into the held lists in `g_hold[i]`, which the mutated loop no longer generates |
+| M94 | its line went when the encoder's mismatch sum took the super-cell unit's mismatch as well |
+| M95 | its line went when the encoder's parity-hit sum took the super-cell unit's hits as well |
+| M100 | its line went when the framer passed the super cells like the list |
