@@ -739,8 +739,8 @@ The best-choice tests write TRIG_PAYLOAD in the configuration state with the oth
 settings, and the models take it from the register model. The trigger receiver decodes
 the list of every data frame sent while TRIG_PAYLOAD is 1 and checks that its entries
 follow the key and that an entry of code 0 is 16 zero bits. Crafted frames, with sample 0
-on most channels and chosen energies on a few, are placed on every fourth or fifth slot
-of the latency and change tests. Their lists are also compared with a list computed in
+on most channels and chosen energies on a few, are placed on every fourth slot of the
+latency test. Their lists are also compared with a list computed in
 the test from the capture formula, apart from the chain model. Zero suppression is
 lowered below 8 in these tests, so that an energy below 64 can reach the list.
 
@@ -754,8 +754,9 @@ one front-end word (channels 16q to 16q + 15) or in two. The exponent points tak
 The chain model computes the code of each channel's energy after zero suppression, with
 0 for a masked channel, and builds the list by taking the best remaining key six times.
 It selects the payload by TRIG_PAYLOAD of cycle 17 of the slot and packs the field by
-that of cycle 29, so that a frame in flight across a change carries the latent vector
-unchanged or the list packed W bits apart. The NumPy sets ``best_full`` and
+that of cycle 29, with the super cells (2) packed as the list (1), so that a frame in
+flight across a change carries the latent vector unchanged or the list or the
+super-cell field packed W bits apart. The NumPy sets ``best_full`` and
 ``best_half`` of ``scripts/gen_cases.py`` give the list by sorting all 64 keys of each
 frame.
 
@@ -804,26 +805,6 @@ frame.
        ``cov_best_exponent3``, ``cov_best_exponent4``, ``cov_best_exponent5``,
        ``cov_best_exponent6``, ``cov_best_exponent7``, ``cov_best_exponent8``,
        ``cov_best_exponent9``, ``cov_best_exponent10``
-   * - Five runs of 300 slots under traffic that change the payload between runs (the
-       latents, the list and the latents on the full link, then the list and the latents
-       on the half link), each change made in the configuration state: every data frame
-       in flight in the configuration state suspect, every other frame clean and equal
-       to the model
-     - ``top-best_change``
-     - ``cov_best_full_link``, ``cov_best_half_link``
-   * - VERSION 0x08 and TRIG_PAYLOAD 0 after reset, 0xFF taken as 1 in the configuration
-       state, and writes of either value refused in the run state in both payloads
-       (value kept, REFUSED_WRITES once, REFUSED until cleared), with no suspect frame and
-       every frame equal to the model across them
-     - ``top-best_refused``
-     - ``cov_best_full_link``
-   * - Upsets of every copy of TRIG_PAYLOAD under traffic in the list on both links: the
-       register file's ``u_cfg`` copies, ``u_encoder.u_payload`` and bit 4 of
-       ``u_framer.u_format``, each copy twice in every phase of the slot. Every frame and
-       record equal to the model, none suspect, TMR_CORRECTED up by one per flip and
-       every other counter as the model, TRIG_PAYLOAD read back as 1
-     - ``top-best_copy_upset``
-     - ``cov_best_full_link``, ``cov_best_half_link``
    * - Parity upsets of the seven ``bz_par_reg`` registers of ``u_encoder.u_best``, each
        once on a data bit and once on a parity bit, in a cycle drawn from those in which
        the design's cycle table has it hold a slot's codes or list: with the list, exactly
@@ -832,17 +813,115 @@ frame.
        at 0
      - ``top-best_parity_upset``
      - none
-   * - The same seeded frames and commands after a hard reset with the latents and with
-       the list: anomaly bits, energy sums, suspect and throttle bits of every slot, every
-       readout word, and HIST_SEQ with the 32 bins and EXCLUDED of the frozen bank, read
-       over I2C as a host reads the bank, equal across the two payloads. Each run equal to
-       the model, and the bank frozen by a snapshot at slot s holding one count for each
-       of slots 0 to s - 8
-     - ``top-best_compare``
-     - ``cov_best_full_link``
    * - Random upsets in the list with the checks of ``top-campaign``, seeds 102 and 104
        of ``make campaign-long`` (``CAMPAIGN_BEST_SEEDS``, plusarg ``+CAMPAIGN_BEST``)
      - ``campaign-long``
+     - none
+
+Super-cell payload
+------------------
+
+The super-cell tests set TRIG_PAYLOAD 2 like the list, and the chain model forms the
+cells from the same energies. They draw the gain of one channel of each cell (position
+5) as 16, so that its energy is its sample less the pedestal, and set zero suppression
+below 4 and at 0 on that channel. Crafted frames give every cell its highest energy at
+each position in turn, a tie of the highest energy within one front-end word of the cell
+or across its two words, sums in the range of every code exponent (a coarse fill of the
+other channels made exact by the fine channel), no energy, and full scale. Their fields
+are also compared with cells and codes computed in the test from the capture formula,
+apart from the chain model, and the cells of every clean full-link frame are checked
+against its energy sum, min((S0 + S1 + S2 + S3) >> ESUM_SHIFT, 1023).
+
+The super-cell cover points are sampled in ``bz_tb_cover``. The link, peak and exponent
+points take the frames at the port that count as for the list, with TRIG_PAYLOAD 2 held
+for 48 cycles. A peak point counts the peak of any cell of a full-link frame, and an
+exponent point bits 7:3 of any code of a half-link frame, exponent 0 only for a code of
+1 to 7. The tie points take the energies that capture hands to both units, masked
+lanes at 0, while the super cells have been held for 48 cycles: the highest energy of a
+cell, above 0, on two channels of one word or on one channel of each of its two words.
+``cov_payload_refused_value3`` is a TRIG_PAYLOAD write with bits 1:0 at 3 in the
+configuration state followed by ``refused_write``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Over 2,000 slots in the super cells on the full link at the reset value of
+       ESUM_SHIFT and then on the half link, set up with SHAPE in the configuration state
+       and a link reset, crafted frames on every fourth slot: every frame in cycles 32 to
+       35 of its slot, none lost, clean and equal to the model, the training as
+       specified, every crafted field equal to the cells or codes of the specification,
+       and every full-link frame's cells adding up to its energy sum. A write of 3 in the
+       configuration state between the two links is refused and counted in
+       REFUSED_WRITES
+     - ``top-super_latency``
+     - ``cov_payload_refused_value3``, ``cov_super_full_link``, ``cov_super_half_link``,
+       ``cov_super_peak0``, ``cov_super_peak1``, ``cov_super_peak2``,
+       ``cov_super_peak3``, ``cov_super_peak4``, ``cov_super_peak5``,
+       ``cov_super_peak6``, ``cov_super_peak7``, ``cov_super_peak8``,
+       ``cov_super_peak9``, ``cov_super_peak10``, ``cov_super_peak11``,
+       ``cov_super_peak12``, ``cov_super_peak13``, ``cov_super_peak14``,
+       ``cov_super_peak15``,
+       ``cov_super_tie_within_word``, ``cov_super_tie_across_words``,
+       ``cov_super_exponent0``, ``cov_super_exponent1``, ``cov_super_exponent2``,
+       ``cov_super_exponent3``, ``cov_super_exponent4``, ``cov_super_exponent5``,
+       ``cov_super_exponent6``, ``cov_super_exponent7``, ``cov_super_exponent8``,
+       ``cov_super_exponent9``, ``cov_super_exponent10``, ``cov_super_exponent11``,
+       ``cov_super_exponent12``, ``cov_super_exponent13``, ``cov_super_exponent14``,
+       ``cov_super_exponent15``, ``cov_super_exponent16``, ``cov_super_exponent17``
+   * - Nine runs of 150 slots under traffic at ESUM_SHIFT 0 that change the payload
+       between runs, each change made in the configuration state: the latents, the list,
+       the super cells, the latents, the super cells, the list and the latents on the
+       full link, which makes every change between two payloads, then the super cells and
+       the list on the half link. Every data frame in flight in the configuration state
+       suspect, every other frame clean and equal to the model, crafted fields equal to
+       the list or the cells of the specification, and the cells of the full link adding
+       up to the energy sum
+     - ``top-payload_change``
+     - ``cov_best_full_link``, ``cov_best_half_link``, ``cov_super_full_link``,
+       ``cov_super_half_link``
+   * - VERSION 0x09 and TRIG_PAYLOAD 0 after reset. In the configuration state 0xFE taken
+       as 2, and 0x03 and 0xFF refused. In the run state with the super cells writes of 2,
+       3, 0 and 1 refused, and with the list and with the latents a write of 2 refused.
+       Each refused write counted once in REFUSED_WRITES, the value kept and REFUSED set
+       until cleared, with no suspect frame in the run state and every frame equal to the
+       model across them
+     - ``top-payload_refused``
+     - ``cov_payload_refused_value3``, ``cov_super_full_link``, ``cov_best_full_link``
+   * - Upsets of every copy of TRIG_PAYLOAD and of LINK_HALF of ``u_encoder.u_super``
+       under traffic, with the super cells on the full and on the half link and with the
+       list on the half link: the register file's ``u_cfg`` copies, ``u_encoder.u_payload``,
+       bits 5:4 of ``u_framer.u_format`` and ``u_encoder.u_super.u_link_half``, each copy
+       twice in every phase of the slot, bit 0 of TRIG_PAYLOAD in the first round and bit
+       1 in the second. Every frame and record equal to the model, none suspect, TMR_CORRECTED up by one
+       per flip and every other counter as the model, TRIG_PAYLOAD read back unchanged
+     - ``top-payload_copy_upset``
+     - ``cov_super_full_link``, ``cov_super_half_link``, ``cov_best_half_link``
+   * - Parity upsets of every ``bz_par_reg`` register of ``u_encoder.u_super``, each once
+       on a data bit and once on a parity bit, in a cycle drawn from those in which the
+       design's cycle table has it hold a slot's energies, half cells, cells or field up
+       to the cycle that reads them: with the super cells on the full link, exactly that
+       slot suspect, PARITY_HITS one per flip and EXCLUDED of the histogram equal to the
+       number of flips; with the list on the half link and with the latents on the full
+       link, no frame suspect, PARITY_HITS and EXCLUDED at 0
+     - ``top-super_parity_upset``
+     - none
+   * - The same seeded frames and commands after a hard reset with the latents, the list
+       and the super cells: tag, anomaly bits, energy sums, suspect and throttle bits of
+       every slot, every readout word, HIST_SEQ and the latched values, and both
+       histogram banks copied with their check bits in the same cycle after the snapshot,
+       equal across the three payloads. Each run equal to the model, and in the
+       super-cell run the 32 bins and EXCLUDED of the frozen bank, read over I2C as a host
+       reads the bank, equal to the model, with the bank frozen by a snapshot at slot s
+       holding one count for each of slots 0 to s - 8
+     - ``top-payload_compare``
+     - ``cov_best_full_link``, ``cov_super_full_link``
+   * - Random upsets in the super cells with the checks of ``top-campaign``, plusarg
+       ``+CAMPAIGN_SUPER``
+     - ``top-campaign``
      - none
 
 Best-choice unit

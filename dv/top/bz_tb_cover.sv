@@ -2,33 +2,37 @@
 module bz_tb_cover
   import bz_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          ro_valid,
-    input logic          ro_ready,
-    input logic    [2:0] main_rst_n,
-    input logic    [2:0] store_rst_n,
-    input logic          run_state,
-    input logic          store_idle,
-    input bz_reg_req_t   reg_req,
-    input bz_cfg_t       cfg_copy0,
-    input bz_cfg_t       cfg_copy1,
-    input bz_cfg_t       cfg_copy2,
-    input bz_events_t    events,
-    input logic          dec_swept,
-    input logic          fe_valid,
-    input logic          fe_first,
-    input logic    [5:0] unit_stride,
-    input logic    [NumScopes-1:0] recovery,
-    input bz_wd_status_t wd_status,
-    input logic    [NumStores-1:0] store_round,
-    input logic          held,
-    input bz_verdict_t   verdict,
-    input bz_trig_req_t  trig_req,
-    input logic          trig_first,
-    input logic          trig_valid,
-    input logic   [31:0] trig_data,
-    input logic          sda_oe
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              ro_valid,
+    input logic                                              ro_ready,
+    input logic          [             2:0]                  main_rst_n,
+    input logic          [             2:0]                  store_rst_n,
+    input logic                                              run_state,
+    input logic                                              store_idle,
+    input bz_reg_req_t                                       reg_req,
+    input bz_cfg_t                                           cfg_copy0,
+    input bz_cfg_t                                           cfg_copy1,
+    input bz_cfg_t                                           cfg_copy2,
+    input bz_events_t                                        events,
+    input logic                                              dec_swept,
+    input logic                                              fe_valid,
+    input logic                                              fe_first,
+    input logic          [             5:0]                  unit_stride,
+    input logic          [   NumScopes-1:0]                  recovery,
+    input bz_wd_status_t                                     wd_status,
+    input logic          [   NumStores-1:0]                  store_round,
+    input logic                                              held,
+    input bz_verdict_t                                       verdict,
+    input bz_trig_req_t                                      trig_req,
+    input logic                                              trig_first,
+    input logic                                              trig_valid,
+    input logic          [            31:0]                  trig_data,
+    input logic                                              sda_oe,
+    input logic          [LanesPerWord-1:0][EnergyWidth-1:0] energy,
+    input logic          [LanesPerWord-1:0]                  energy_dead,
+    input logic          [  PhaseWidth-1:0]                  energy_quarter,
+    input logic                                              energy_valid
 );
 
   logic cfg_copies_differ;
@@ -525,7 +529,8 @@ module bz_tb_cover
       best_link_half <= 1'b0;
     end else begin
       best_link_half <= cfg_voted.shape.link_half;
-      if (!run_state || !cfg_voted.trig_payload || cfg_voted.shape.link_half != best_link_half)
+      if (!run_state || cfg_voted.trig_payload != PayloadBest ||
+          cfg_voted.shape.link_half != best_link_half)
         best_held <= '0;
       else if (best_held != '1) best_held <= best_held + 6'd1;
       if (trig_valid) begin
@@ -693,10 +698,231 @@ module bz_tb_cover
   cov_wd_grid_recovery_half_best :
   cover property (@(posedge clk) disable iff (!rst_n)
       recovery_start[ScopeGrid] && run_state && cfg_voted.shape.link_half &&
-      cfg_voted.trig_payload);
+      cfg_voted.trig_payload == PayloadBest);
 
   cov_best_half_link_after_grid_recovery :
   cover property (@(posedge clk) disable iff (!rst_n)
       grid_recovered && best_frame && cfg_voted.shape.link_half);
+
+  // Super cells at the port. A frame counts when it is a clean data frame and the run
+  // state, TRIG_PAYLOAD 2 and the link have been held for 48 cycles, as for the list.
+  logic [5:0] super_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) super_held <= '0;
+    else if (!run_state || cfg_voted.trig_payload != PayloadSuper ||
+             cfg_voted.shape.link_half != best_link_half)
+      super_held <= '0;
+    else if (super_held != '1) super_held <= super_held + 6'd1;
+  end
+
+  logic super_settled;
+  logic super_frame;
+  logic [SuperSize*SuperSize-1:0] super_peaks;
+  logic [17:0] super_exponents;
+
+  assign super_settled = super_held >= 6'(BestSettledCycles);
+
+  always_comb begin
+    logic header_data;
+    logic suspect;
+    header_data = cfg_voted.shape.link_half ? best_half[63:62] == 2'b10 :
+        best_full[127:126] == 2'b10;
+    suspect = cfg_voted.shape.link_half ? best_half[9] : best_full[9];
+    super_frame = trig_valid && !trig_first && best_word == 2'd3 && header_data && !suspect &&
+        super_settled;
+    super_peaks = '0;
+    super_exponents = '0;
+    for (int k = 0; k < SuperCells; k++) begin
+      bz_super_cell_t fields;
+      logic [SuperCodeWidth-1:0] code;
+      fields = bz_super_cell_t'(best_field[SuperCellWidth*k+:SuperCellWidth]);
+      code = best_field[SuperCodeWidth*k+:SuperCodeWidth];
+      if (super_frame && !cfg_voted.shape.link_half) super_peaks[fields.peak] = 1'b1;
+      if (super_frame && cfg_voted.shape.link_half && code != '0 &&
+          code[SuperCodeWidth-1-:SuperExpWidth] <= 5'd17)
+        super_exponents[code[SuperCodeWidth-1-:SuperExpWidth]] = 1'b1;
+    end
+  end
+
+  cov_super_full_link :
+  cover property (@(posedge clk) disable iff (!rst_n) super_frame && !cfg_voted.shape.link_half);
+
+  cov_super_half_link :
+  cover property (@(posedge clk) disable iff (!rst_n) super_frame && cfg_voted.shape.link_half);
+
+  // peak position of a cell sent on the full link
+  cov_super_peak0 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[0]);
+
+  cov_super_peak1 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[1]);
+
+  cov_super_peak2 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[2]);
+
+  cov_super_peak3 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[3]);
+
+  cov_super_peak4 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[4]);
+
+  cov_super_peak5 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[5]);
+
+  cov_super_peak6 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[6]);
+
+  cov_super_peak7 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[7]);
+
+  cov_super_peak8 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[8]);
+
+  cov_super_peak9 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[9]);
+
+  cov_super_peak10 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[10]);
+
+  cov_super_peak11 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[11]);
+
+  cov_super_peak12 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[12]);
+
+  cov_super_peak13 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[13]);
+
+  cov_super_peak14 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[14]);
+
+  cov_super_peak15 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_peaks[15]);
+
+  // exponent of a code sent on the half link, bits 7:3; exponent 0 counts a sum of 1 to 7
+  cov_super_exponent0 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[0]);
+
+  cov_super_exponent1 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[1]);
+
+  cov_super_exponent2 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[2]);
+
+  cov_super_exponent3 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[3]);
+
+  cov_super_exponent4 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[4]);
+
+  cov_super_exponent5 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[5]);
+
+  cov_super_exponent6 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[6]);
+
+  cov_super_exponent7 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[7]);
+
+  cov_super_exponent8 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[8]);
+
+  cov_super_exponent9 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[9]);
+
+  cov_super_exponent10 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[10]);
+
+  cov_super_exponent11 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[11]);
+
+  cov_super_exponent12 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[12]);
+
+  cov_super_exponent13 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[13]);
+
+  cov_super_exponent14 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[14]);
+
+  cov_super_exponent15 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[15]);
+
+  cov_super_exponent16 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[16]);
+
+  cov_super_exponent17 :
+  cover property (@(posedge clk) disable iff (!rst_n) super_exponents[17]);
+
+  // Peak ties in the energies that capture hands to the units. Word q holds rows 2q and
+  // 2q + 1, so cells 2a and 2a + 1 take their upper half from word 2a and their lower half
+  // from word 2a + 1. A tie is the cell's highest energy, above 0, on two channels of one
+  // word or on one channel of each word.
+  logic [1:0][EnergyWidth-1:0] half_high;
+  logic [1:0] half_tie;
+  logic [1:0][EnergyWidth-1:0] upper_high;
+  logic [1:0] upper_tie;
+  logic upper_fresh;
+  logic super_tie_within;
+  logic super_tie_across;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      half_high[b] = '0;
+      half_tie[b] = 1'b0;
+      for (int j = 0; j < LanesPerWord; j++) begin
+        logic [EnergyWidth-1:0] value;
+        value = energy_dead[j] ? '0 : energy[j];
+        if ((j % GridSize) / SuperSize == b) begin
+          if (value > half_high[b]) begin
+            half_high[b] = value;
+            half_tie[b] = 1'b0;
+          end else if (value == half_high[b] && value != '0) begin
+            half_tie[b] = 1'b1;
+          end
+        end
+      end
+    end
+    super_tie_within = 1'b0;
+    super_tie_across = 1'b0;
+    if (energy_valid && energy_quarter[0] && upper_fresh) begin
+      for (int b = 0; b < 2; b++) begin
+        logic [EnergyWidth-1:0] high;
+        high = (upper_high[b] > half_high[b]) ? upper_high[b] : half_high[b];
+        if (high != '0) begin
+          if ((upper_tie[b] && upper_high[b] == high) || (half_tie[b] && half_high[b] == high))
+            super_tie_within = 1'b1;
+          if (upper_high[b] == half_high[b]) super_tie_across = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upper_high <= '0;
+      upper_tie <= '0;
+      upper_fresh <= 1'b0;
+    end else begin
+      upper_fresh <= energy_valid && !energy_quarter[0];
+      if (energy_valid && !energy_quarter[0]) begin
+        upper_high <= half_high;
+        upper_tie <= half_tie;
+      end
+    end
+  end
+
+  cov_super_tie_within_word :
+  cover property (@(posedge clk) disable iff (!rst_n) super_settled && super_tie_within);
+
+  cov_super_tie_across_words :
+  cover property (@(posedge clk) disable iff (!rst_n) super_settled && super_tie_across);
+
+  // a TRIG_PAYLOAD write of 3 in bits 1:0 in the configuration state, refused for its value
+  cov_payload_refused_value3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      reg_req.valid && reg_req.write && reg_req.addr == RegTrigPayload &&
+      reg_req.wdata[1:0] == 2'd3 && !run_state ##1 events.refused_write);
 
 endmodule

@@ -86,7 +86,11 @@ module tb_top;
       .trig_first (vif.trig_first),
       .trig_valid (vif.trig_valid),
       .trig_data  (vif.trig_data),
-      .sda_oe     (vif.sda_oe)
+      .sda_oe     (vif.sda_oe),
+      .energy        (dut.u_encoder.u_capture.energy_o),
+      .energy_dead   (dut.u_encoder.u_capture.energy_dead_o),
+      .energy_quarter(dut.u_encoder.u_capture.energy_quarter_o),
+      .energy_valid  (dut.u_encoder.u_capture.energy_valid_o)
   );
 
   // recoveries in effect, each scope's reset lines voted against the hard reset's
@@ -880,12 +884,16 @@ module tb_top;
   `include "tests/test_wd_readout_full.svh"
   `include "tests/test_best_common.svh"
   `include "tests/test_best_latency.svh"
-  `include "tests/test_best_change.svh"
-  `include "tests/test_best_refused.svh"
-  `include "tests/test_best_copy_upset.svh"
+  `include "tests/test_super_common.svh"
+  `include "tests/test_super_latency.svh"
+  `include "tests/test_payload_change.svh"
+  `include "tests/test_payload_refused.svh"
   `include "tests/test_best_parity_upset.svh"
-  `include "tests/test_best_compare.svh"
+  `include "tests/test_payload_copy_upset.svh"
+  `include "tests/test_super_parity_upset.svh"
+  `include "tests/test_payload_compare.svh"
   `include "tests/test_best_vectors.svh"
+  `include "tests/test_super_vectors.svh"
   `include "tests/test_wd_grid_format.svh"
 
   // Each test runs in a process of its own, so that the simulator compiles every test as a
@@ -977,12 +985,15 @@ module tb_top;
   `BZ_TEST("wd_grid_inflight", test_wd_grid_inflight())
   `BZ_TEST("wd_readout_full", test_wd_readout_full())
   `BZ_TEST("best_latency", test_best_latency())
-  `BZ_TEST("best_change", test_best_change())
-  `BZ_TEST("best_refused", test_best_refused())
-  `BZ_TEST("best_copy_upset", test_best_copy_upset())
+  `BZ_TEST("super_latency", test_super_latency())
+  `BZ_TEST("payload_change", test_payload_change())
+  `BZ_TEST("payload_refused", test_payload_refused())
+  `BZ_TEST("payload_copy_upset", test_payload_copy_upset())
   `BZ_TEST("best_parity_upset", test_best_parity_upset())
-  `BZ_TEST("best_compare", test_best_compare())
+  `BZ_TEST("super_parity_upset", test_super_parity_upset())
+  `BZ_TEST("payload_compare", test_payload_compare())
   `BZ_TEST("best_vectors", test_best_vectors())
+  `BZ_TEST("super_vectors", test_super_vectors())
   `BZ_TEST("wd_grid_format", test_wd_grid_format())
   `include "bz_wd_tests.svh"
 `undef BZ_TEST

@@ -26,7 +26,7 @@ task automatic campaign_bring_up_decoder(input int latency, input logic [3:0] mo
                                          input logic [15:0] shape = 16'(ShapeReset),
                                          input logic [NumChannels-1:0] mask = '0,
                                          input logic [7:0] hist_setup = 8'(HistSetupReset),
-                                         input bit best = 1'b0);
+                                         input int payload = PayloadLatents);
   bit shaped;
   shaped = shape[ShapeWidth-1:0] != ShapeReset;
   if (draw) env.params.draw_decoder(seed * 7 + 6);
@@ -46,9 +46,9 @@ task automatic campaign_bring_up_decoder(input int latency, input logic [3:0] mo
   end
   env.write_anomaly_mode(mode);
   if (hist_setup != 8'(HistSetupReset)) env.hist_write_setup(hist_setup);
-  if (best) begin
+  if (payload != PayloadLatents) begin
     logic [7:0] data[$];
-    data = {8'(PayloadBest)};
+    data = {8'(payload)};
     env.write_setting(RegTrigPayload, data);
   end
   env.enter_run();
@@ -296,7 +296,7 @@ task automatic test_campaign();
   logic [3:0] mode;
   logic [15:0] shape;
   logic [NumChannels-1:0] mask;
-  bit best;
+  int payload;
   campaign_rng = new(seed + 2600);
   campaign_control_rng = new(seed + 2700);
   upsets = 120;
@@ -309,7 +309,9 @@ task automatic test_campaign();
   void'($value$plusargs("CAMPAIGN_SHAPE=%h", shape));
   mask = '0;
   void'($value$plusargs("CAMPAIGN_MASK=%h", mask));
-  best = $test$plusargs("CAMPAIGN_BEST");
+  payload = PayloadLatents;
+  if ($test$plusargs("CAMPAIGN_BEST")) payload = PayloadBest;
+  if ($test$plusargs("CAMPAIGN_SUPER")) payload = PayloadSuper;
 
   // half link at the widest latents that the shape's latents fit into 32 bits
   if ($test$plusargs("CAMPAIGN_HALF")) begin
@@ -370,18 +372,18 @@ task automatic test_campaign();
   mode[1:0] = 2'(1 + campaign_rng.below(3));
   mode[3:2] = 2'(campaign_rng.below(4));
   $display("campaign: ANOMALY_MODE %h, SHAPE %h, DEAD_MASK %h, TRIG_PAYLOAD %0d", mode, shape, mask,
-           best);
+           payload);
 
   planned_cycles = 200_000 + longint'(upsets) * longint'(gap_max + 20);
   env.ro_rx.ready_percent = 70;
   campaign_bring_up_decoder(64, mode, 1'b1, shape, mask,
-                            hist_setup_byte(HistSourceScore, CampaignHistShift, 1'b1), best);
+                            hist_setup_byte(HistSourceScore, CampaignHistShift, 1'b1), payload);
   if (env.chain.cfg.shape != bz_shape_t'(shape[ShapeWidth-1:0]))
     $fatal(1, "campaign: SHAPE %h did not reach the model", shape);
   if (env.chain.cfg.dead_mask != mask)
     $fatal(1, "campaign: DEAD_MASK %h did not reach the model", mask);
-  if (env.chain.cfg.trig_payload != best)
-    $fatal(1, "campaign: TRIG_PAYLOAD %0d did not reach the model", best);
+  if (int'(env.chain.cfg.trig_payload) != payload)
+    $fatal(1, "campaign: TRIG_PAYLOAD %0d did not reach the model", payload);
   env.upset_mode = 1'b1;
   env.trig_rx.crc_judged = 1'b1;
   env.ro_rx.crc_judged = 1'b1;
