@@ -18,6 +18,14 @@ MUTANT_GROUPS ?= 1
 # into up to ten times the C++ (192 MB for the convolution bench). Loops past this many
 # statements stay loops, which changes no result and leaves nearly every design loop unrolled.
 UNIT_VFLAGS ?= --unroll-stmts 10000
+# These benches build 20 to 40 % faster with loops past 1,000 statements kept as loops and
+# run no slower, which matters for their many mutants; the dense bench runs eight times
+# slower that way.
+UNIT_VFLAGS_capture ?= --unroll-stmts 1000
+UNIT_VFLAGS_encoder ?= --unroll-stmts 1000
+UNIT_VFLAGS_hist ?= --unroll-stmts 1000
+UNIT_VFLAGS_readout ?= --unroll-stmts 1000
+UNIT_VFLAGS_store ?= --unroll-stmts 1000
 # the top's initialization code (__Slow files) holds the long upset target tables, which
 # take longer at -O1 than the rest of the model, and runs once, so it is built without
 # optimization
@@ -30,21 +38,28 @@ VERILATOR_SIM := $(VERILATOR) --binary --timing --assert \
 	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 SIM_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED) +CASES=$(abspath dv/tests/cases)
 
-# coverage builds write one data file per test into $(BUILD)/coverage
+# Coverage builds write one data file per test into $(BUILD)/coverage. COVERAGE=1 counts
+# lines, branches and cover points in every build. TOP_COVERAGE=points counts the cover
+# points of the top-level testbench and the lines of rtl/top only, because the units' lines
+# are counted by their own benches and the counters of every design line more than double
+# the top's simulation time.
 COVERAGE ?= 0
-ifeq ($(COVERAGE),1)
-VERILATOR_SIM += --coverage-line --coverage-user
+TOP_COVERAGE ?= $(COVERAGE)
+COVER_FLAGS := --coverage-line --coverage-user
+UNIT_COVER := $(if $(filter 1,$(COVERAGE)),$(COVER_FLAGS))
+TOP_COVER := $(if $(filter 1,$(TOP_COVERAGE)),$(COVER_FLAGS), \
+	$(if $(filter points,$(TOP_COVERAGE)),$(COVER_FLAGS) dv/top/coverage_points.vlt))
+ifneq ($(filter 1 points,$(COVERAGE) $(TOP_COVERAGE)),)
 SIM_ARGS += +verilator+coverage+file+$(abspath $(BUILD))/coverage/$@.dat
 $(shell mkdir -p $(BUILD)/coverage)
 endif
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests.list 2>/dev/null)
-# tests that make ci runs from the build without coverage, and tests that it leaves out
-PLAIN_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests_plain.list 2>/dev/null)
+# tests that make ci leaves out
 LONG_TESTS := $(shell sed -e 's/\#.*//' dv/top/tests_long.list 2>/dev/null)
 
-.PHONY: all lint test elab ci accuracy accuracy-plain mutants synth gate pnr coverage coverage-report formal formal-% gate-rtl unit-% top-build top-plain-build top-long plain-% top-% campaign-long seeds seed-% mutant-% mutants-count clean
+.PHONY: all lint test elab ci accuracy mutants synth gate pnr coverage coverage-report formal formal-% gate-rtl unit-% top-build top-long top-% campaign-long seeds seed-% mutant-% mutants-count clean
 
 all: lint test elab
 
@@ -61,10 +76,11 @@ elab:
 # unit tests: dv/unit/<name>/files.f with top module tb_<name>
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR_SIM) $(UNIT_VFLAGS) -j $(JOBS) --output-groups $(UNIT_GROUPS) -CFLAGS $(UNIT_CFLAGS) \
+	$(VERILATOR_SIM) $(UNIT_COVER) $(or $(UNIT_VFLAGS_$*),$(UNIT_VFLAGS)) -j $(JOBS) --output-groups $(UNIT_GROUPS) -CFLAGS $(UNIT_CFLAGS) \
 		-f dv/unit/$*/files.f --top-module tb_$* \
 		-Mdir $(BUILD)/unit/$* -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	@rm -f $(BUILD)/unit/$*/*.gch
 	cd $(BUILD)/unit/$* && ./Vtb $(SIM_ARGS) > run.log 2>&1; \
 		status=$$?; tail -5 run.log; \
 		[ $$status -eq 0 ] && grep -q '^TEST PASSED' run.log
@@ -79,21 +95,11 @@ top-build:
 	python3 scripts/upset_targets.py --flops $(UPSET_DIR)/flops.json --arrays $(UPSET_DIR)/arrays.json \
 		--list $(UPSET_DIR)/targets.txt --include $(UPSET_DIR)/bz_upset_targets.svh
 	@rm -f $(UPSET_DIR)/flops.json $(UPSET_DIR)/arrays.json
-	$(VERILATOR_SIM) -j $(TOP_JOBS) --output-groups $(TOP_GROUPS) -MAKEFLAGS "$(TOP_OPT)" \
+	$(VERILATOR_SIM) $(TOP_COVER) -j $(TOP_JOBS) --output-groups $(TOP_GROUPS) -MAKEFLAGS "$(TOP_OPT)" \
 		-f dv/top/files.f +incdir+$(UPSET_DIR) --top-module tb_top \
 		-Mdir $(BUILD)/top -o Vtb > $(BUILD)/top/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/top/build.log; exit 1; }
-
-# the same testbench without coverage, in its own folder
-PLAIN_BUILD = $(BUILD)/plain
-
-PLAIN_TOP_JOBS ?= $(JOBS)
-
-top-plain-build:
-	$(MAKE) --no-print-directory BUILD=$(PLAIN_BUILD) COVERAGE=0 TOP_JOBS=$(PLAIN_TOP_JOBS) top-build
-
-plain-%:
-	$(MAKE) --no-print-directory BUILD=$(PLAIN_BUILD) COVERAGE=0 top-$*
+	@rm -f $(BUILD)/top/*.gch
 
 top-%:
 	@mkdir -p $(BUILD)/top
@@ -158,8 +164,7 @@ campaign-long:
 
 # every top-level test on more seeds, each seed in its own folder under $(BUILD)/seeds
 SEEDS ?= 2 3 4 5 6
-SEED_RUNS := $(foreach seed,$(SEEDS),$(TOP_TESTS:%=seed-$(seed)-%) $(PLAIN_TESTS:%=seed-$(seed)-%) \
-	$(LONG_TESTS:%=seed-$(seed)-%))
+SEED_RUNS := $(foreach seed,$(SEEDS),$(TOP_TESTS:%=seed-$(seed)-%) $(LONG_TESTS:%=seed-$(seed)-%))
 
 seeds: top-build
 	BUILD=$(BUILD) LOGS=$(BUILD)/seeds/logs CORES=$(PARALLEL) scripts/run_tests.sh $(SEED_RUNS:%=%@1)
@@ -176,7 +181,7 @@ seed-%:
 PARALLEL ?= 4
 CORES ?= $(shell nproc)
 BUILD_TARGETS := $(if $(TOP_TESTS),top-build) $(UNIT_TESTS:%=unit-%)
-TEST_TARGETS := $(BUILD_TARGETS) $(PLAIN_TESTS:%=top-%:top-build@1) $(TOP_TESTS:%=top-%:top-build@1) \
+TEST_TARGETS := $(BUILD_TARGETS) $(TOP_TESTS:%=top-%:top-build@1) \
 	$(LONG_TESTS:%=top-%:top-build@1) accuracy:top-build@1
 
 test:
@@ -188,14 +193,9 @@ accuracy:
 	$(MAKE) --no-print-directory top-accuracy
 	python3 scripts/onnx_accuracy.py check --dir $(BUILD)/top
 
-# the same from the build without coverage, after make top-plain-build
-accuracy-plain:
-	$(MAKE) --no-print-directory BUILD=$(PLAIN_BUILD) COVERAGE=0 accuracy
-
-# the tests of dv/top/tests_long.list, from the build without coverage
+# the tests of dv/top/tests_long.list, after make top-build
 top-long:
-	BUILD=$(BUILD) LOGS=$(PLAIN_BUILD)/long/logs CORES=$(CORES) scripts/run_tests.sh top-plain-build@$(JOBS) \
-		$(LONG_TESTS:%=plain-%:top-plain-build@1)
+	BUILD=$(BUILD) LOGS=$(BUILD)/long/logs CORES=$(CORES) scripts/run_tests.sh $(LONG_TESTS:%=top-%@1)
 
 # synthesis mapped for delay, the triplication check and pre-placement timing;
 # SYNTH_TOP=<unit> times one unit alone
@@ -323,19 +323,20 @@ CI_TOP_JOBS ?= 6
 # the top-level build keeps its cores busy only while compiling, so it holds fewer slots
 # than its compiler jobs and the unit tests and mutants fill the rest during verilation
 CI_TOP_SLOTS ?= 4
-CI_TARGETS := $(if $(TOP_TESTS),top-build@$(CI_TOP_SLOTS)) $(if $(PLAIN_TESTS),top-plain-build@2) \
+CI_TARGETS := $(if $(TOP_TESTS),top-build@$(CI_TOP_SLOTS)) \
 	$(FORMAL_PROOFS:%=formal-%@1) $(UNIT_TESTS:%=unit-%@1) $(MUTANT_FIRST) \
-	$(PLAIN_TESTS:%=plain-%:top-plain-build@1) $(TOP_TESTS:%=top-%:top-build@1) accuracy-plain:top-plain-build@1 \
+	$(TOP_TESTS:%=top-%:top-build@1) accuracy:top-build@1 \
 	$(MUTANT_REST) lint@1 elab@1 \
 	coverage-report:$(call after,$(COVERAGE_RUNS))@1 mutants-count:$(call after,$(MUTANT_IDS:%=mutant-%))@1
 
 # every build goes through one compiler cache, which starts empty, so the unit tests and
-# mutants share the verilator runtime objects
+# mutants share the verilator runtime objects; the cache is kept small because the disk
+# of a landing machine may be
 ci:
 	@rm -rf $(BUILD)/coverage $(BUILD)/mutants $(BUILD)/ccache
 	OBJCACHE=$(if $(shell command -v ccache),ccache) CCACHE_DIR=$(abspath $(BUILD))/ccache CCACHE_BASEDIR=$(CURDIR) \
-		MUTANT_BUILD_JOBS=1 UNIT_GROUPS=1 BUILD=$(BUILD) SEED=$(SEED) COVERAGE=1 JOBS=$(JOBS) TOP_JOBS=$(CI_TOP_JOBS) \
-		PLAIN_TOP_JOBS=$(CI_TOP_JOBS) CORES=$(CORES) scripts/run_tests.sh $(CI_TARGETS)
+		CCACHE_MAXSIZE=2G MUTANT_BUILD_JOBS=1 UNIT_GROUPS=1 BUILD=$(BUILD) SEED=$(SEED) COVERAGE=1 \
+		TOP_COVERAGE=points JOBS=$(JOBS) TOP_JOBS=$(CI_TOP_JOBS) CORES=$(CORES) scripts/run_tests.sh $(CI_TARGETS)
 
 clean:
 	rm -rf $(BUILD)

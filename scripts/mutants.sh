@@ -210,11 +210,12 @@ run_one() {
   OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$line"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' "$dir/$file"
   local target=$test prebuild=""
   case "$test" in top-*) prebuild=top-build ;; esac
-  if [ -n "$prebuild" ] && ! make -C "$dir" --no-print-directory "$prebuild" BUILD=build JOBS="${BUILD_JOBS:-2}" UNIT_GROUPS="${BUILD_GROUPS:-8}" COVERAGE=0 > "$dir/build.log" 2>&1; then
+  if [ -n "$prebuild" ] && ! make -C "$dir" --no-print-directory "$prebuild" BUILD=build JOBS="${BUILD_JOBS:-2}" UNIT_GROUPS="${BUILD_GROUPS:-8}" COVERAGE=0 TOP_COVERAGE=0 > "$dir/build.log" 2>&1; then
     echo "$id BUILD-ERROR $test"
+    find "$dir" -mindepth 1 -maxdepth 1 ! -name '*.log' -exec rm -rf {} +
     return
   fi
-  make -C "$dir" --no-print-directory "$target" BUILD=build JOBS="${BUILD_JOBS:-2}" UNIT_GROUPS="${BUILD_GROUPS:-8}" COVERAGE=0 > "$dir/test.log" 2>&1
+  make -C "$dir" --no-print-directory "$target" BUILD=build JOBS="${BUILD_JOBS:-2}" UNIT_GROUPS="${BUILD_GROUPS:-8}" COVERAGE=0 TOP_COVERAGE=0 > "$dir/test.log" 2>&1
   local status=$?
   if [ "$status" -eq 0 ]; then
     echo "$id SURVIVED $test $file:$line"
@@ -223,6 +224,8 @@ run_one() {
   else
     echo "$id BUILD-ERROR $test"
   fi
+  # a copy and its build take a few hundred megabytes, so only the logs stay
+  find "$dir" -mindepth 1 -maxdepth 1 ! -name '*.log' -exec rm -rf {} +
 }
 
 # A row's line becomes the line of its file whose text, without leading blanks, is the row's
