@@ -114,18 +114,21 @@ Targets and sign-off
        quarters are loaded in part by ``top-dec_loads``, ``top-i2c`` and the loading
        tests. All six passed on this revision's RTL in the landing check that ran them before
        the split, from the testbench before its clock started low, in 253 to 273 s each.
-   * - Tests outside the coverage build
-     - ``make ci`` runs the top-level tests of ``dv/top/tests_plain.list`` and
-       ``make accuracy`` from a second build of the testbench without coverage
-       (``make top-plain-build``), because the coverage build runs them about 2.2
-       times slower. The tests of ``dv/top/tests.list`` and every unit test feed the
-       coverage figure. They hit every cover point that the whole suite hit on the
-       previous revision and all but one of its RTL lines and branches. ``top-wd_i2c``
-       and ``top-wd_i2c_disabled`` hold SDA for the I2C monitor's 2^21 cycles, so their
-       cover points (the I2C trip in each state, the hold with the bit clear and a
-       write of STICKY3) are listed in ``dv/coverage_outside.txt`` and not counted, and
-       the tests check the same events themselves. A test moved between the lists
-       keeps every check.
+   * - Line coverage of the units from their unit tests only
+     - The top-level testbench of ``make ci`` counts cover points and the lines of
+       ``rtl/top`` alone (``TOP_COVERAGE=points``), because line counters in every
+       unit made each top-level test about 2.2 times slower. A line of a unit that only
+       a top-level test reaches is therefore counted as missed. In the last run of every
+       test with full coverage the unit tests alone hit 1,087 of the 1,108 lines and
+       branches that the whole suite hit. ``make coverage`` still builds the top with
+       every counter (``TOP_COVERAGE`` follows ``COVERAGE``).
+   * - I2C monitor tests outside ``make ci``
+     - ``top-wd_i2c`` and ``top-wd_i2c_disabled`` hold SDA for the I2C monitor's bound
+       of 2^21 cycles and take about 800 s and 400 s of processor time, so they run in
+       ``make top-long``. Their five cover points are listed in
+       ``dv/coverage_outside.txt``. In ``make ci`` the monitor is tripped at a reduced
+       bound by ``unit-watchdog``, and the target's own recovery is checked by
+       ``unit-slowctrl``.
 
 Design weaknesses
 -----------------

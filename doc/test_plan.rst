@@ -32,15 +32,17 @@ A cover point is named in this plan exactly as it appears in the coverage data.
   readout receivers, the I2C master and the environment. A bin written ``name[a..b]``
   stands for the bins ``name[a]`` to ``name[b]``.
 
-The coverage figure and the cover report are taken from the unit tests and the
-top-level tests of ``dv/top/tests.list``, which ``make ci`` runs in the testbench built
-with coverage. The top-level tests of ``dv/top/tests_plain.list`` run from a second
-build without coverage (``make top-plain-build``), about 2.2 times faster. The split
-was chosen from the coverage data of a run of every test with coverage: the tests of
-the coverage list hit every cover point that the whole suite hit and all but one of its
-RTL lines and branches. A test added with new cover points goes into the coverage list.
-The six full loads of ``dv/top/tests_long.list`` run outside ``make ci``, in
-``make top-long``.
+Line and branch coverage is taken from the unit tests, which ``make ci`` builds with
+line, branch and cover-point counters, and from the top-level tests for the lines of
+``rtl/top``. The top-level testbench is built once with ``TOP_COVERAGE=points``: it
+counts every cover point and the lines of ``rtl/top``, and
+``dv/top/coverage_points.vlt`` turns the line counters of every other RTL folder and
+of the testbench off. Counters on every design line would make each top-level test run
+about 2.2 times as long, and a run of every test with them found the unit tests alone
+hitting all but 21 of the 1,108 lines and branches that the whole suite hit. Every
+top-level test of ``dv/top/tests.list`` feeds the cover report. The tests of
+``dv/top/tests_long.list`` run outside ``make ci``, in ``make top-long``: six full
+loads and the two I2C monitor tests.
 
 Fast-command errors are classified against the code that the test sent, because a
 double error does not name its bits. A register counts as read at its low byte and
@@ -1233,13 +1235,13 @@ copies. A force held on through a recovery gives a repeated trip.
 
 The I2C monitor's bound is 2^21 cycles, so ``top-wd_i2c`` and ``top-wd_i2c_disabled``
 hold SDA with the block unlocked and idle, where a simulated cycle costs least. They
-still take 15 to 19 and 7 to 8 minutes without coverage and about six times as long
-with it, so they are listed in ``dv/top/tests_plain.list`` and run from the build without
-coverage like the other tests of that list. Their cover points, cov_wd_i2c_trip,
-cov_wd_i2c_recovery_run, cov_wd_i2c_recovery_config, cov_wd_i2c_disabled_held and
-register_write.name.sticky3, are therefore never hit in the coverage data. They are
-listed with their reasons in ``dv/coverage_outside.txt``, and the cover report prints
-them apart and does not count them as failures. The tests themselves require what the points would show:
+still take about 800 s and 400 s of processor time, so they are listed in
+``dv/top/tests_long.list`` and run in ``make top-long``, outside ``make ci``. Their
+cover points, cov_wd_i2c_trip, cov_wd_i2c_recovery_run, cov_wd_i2c_recovery_config,
+cov_wd_i2c_disabled_held and register_write.name.sticky3, are therefore not in the
+coverage data of ``make ci``. They are listed with their reasons in
+``dv/coverage_outside.txt``, and the cover report prints them apart and does not count
+them as failures. The tests themselves require what the points would show:
 the trip in each state, the recovery and the hold past the bound with the bit clear.
 
 The cover points of the watchdog in ``bz_tb_cover`` rebuild each condition from the

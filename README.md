@@ -147,15 +147,17 @@ make ci
 ```
 
 which runs `make lint`, `make elab`, the SymbiYosys proofs of `make formal`, every
-unit test and the top-level tests of `dv/top/tests.list` with coverage collected, the
-top-level tests of `dv/top/tests_plain.list` (the random upset campaign `top-campaign`
-among them) and `make accuracy` from a build without coverage, the coverage report with
-the test plan's cover points and every mutant, and closes with a count of passed and
-failed targets. The tests with coverage hit every cover point that the whole suite
-hits. The others take about twice as long with coverage and run without it. Targets
-start as soon as what they depend on has finished, the unit tests and the first mutant
-of each unit while the top-level testbenches build, and all builds go through one
-compiler cache, which serves the runtime objects. It needs
+unit test with line, branch and cover-point counters, the top-level tests of
+`dv/top/tests.list` (the random upset campaign `top-campaign` among them) and
+`make accuracy` from one build that counts the test plan's cover points and the lines
+of `rtl/top` (`TOP_COVERAGE=points`), the coverage report and every mutant, and closes
+with a count of passed and failed targets. The units' lines are counted by their unit
+tests, because counters on every design line would more than double the top-level
+simulation time. Targets start as soon as what they depend on has finished, the unit
+tests and the first mutant of each unit while the top-level testbench builds, and all
+builds go through one compiler cache, which serves the runtime objects. A mutant's copy
+of the tree is deleted once it has a verdict, so the run needs about 6 GB of disk. It
+needs
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, ccache, Python 3
 with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree with
 `ihp-sg13g2`. Other targets:
@@ -164,8 +166,7 @@ with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree with
 |---|---|
 | `make unit-<name>` | one unit test in `dv/unit/<name>` (`unit-mask` checks the interpolation for every neighbor count and sum) |
 | `make top-build`, `make top-<name>` | the top-level testbench and one of its tests; the build first lists every flop and memory of the elaborated design as upset targets |
-| `make top-plain-build`, `make plain-<name>` | the same testbench built without coverage in `$(BUILD)/plain`, and one test run from it |
-| `make top-long` | the six tests of `dv/top/tests_long.list`, outside `make ci`, from the build without coverage: the full loads of parts 1 to 3 of each store |
+| `make top-long` | the eight tests of `dv/top/tests_long.list`, outside `make ci`, after `make top-build`: the full loads of parts 1 to 3 of each store, and the I2C monitor held past its bound of 2^21 cycles with its WATCHDOG bit set and clear (`top-wd_i2c`, `top-wd_i2c_disabled`) |
 | `make top-campaign` | random single upsets of flops and SRAM bits under full traffic, every frame and record against the model |
 | `make campaign-long` | the same on seeds 101 to 104 with 1,500 upsets each, outside `make ci`: seed 101 sends the latents on the half link, 102 the best-choice list on the full link, 103 the latents on the full link and 104 the list on the half link; seeds 103 and 104 run in the layer shape 0x0371, seeds 102 and 104 with 18 channels masked, and the half-link seeds with the widest latents that fit (2 bits for 16 latents, 4 bits for eight) |
 | `make seeds SEEDS="2 3 4 5 6"` | every top-level test on more seeds, outside `make ci` |
@@ -267,8 +268,8 @@ on the watchdog revision's, which this revision changes only as described here.
 | histogram saturation and upsets (review findings H2 to H4) | a bin and EXCLUDED deposited near 2^24 - 1 with valid check bits stay at 16,777,215 (135 values); single and double errors in active and frozen words and in EXCLUDED corrected, marked, counted and excluded as specified (127 values); one bit of each update register between read and write changes no value read; a parity upset in each bin register counts in HIST_PARITY_HITS with the frame in EXCLUDED, PARITY_HITS and the trigger frame unchanged; single upsets of every triplicated histogram register under traffic change no value; every value read and every trigger frame equal to the model | every value equal | `make top-hist_saturation`, `make top-hist_word_upset`, `make top-hist_update_upset`, `make top-hist_parity_upset`, `make top-hist_copy_upset` |
 | histogram unit | 246,707 checks of the read port, HIST_SEQ, the latched values and every event against the unit test's own reference, every bin of both sources, each exclusion and swap cause, saturation and upsets of every register type, on seed 1 (seeds 1 to 12 pass) | every value equal | `make unit-hist` |
 | watchdog trips and grid and readout recoveries at the top level (review findings W1, W2, W4, W5 and H5) | FRAME: two copies of the phase moved, and two copies of a slot's present bit cleared, each trip a grid recovery, relock on the next word 0, training from slot 0, 1,980 suspect frames and every record flagged until the later of a crossing-counter reset and a period reset, in both orders; LOCK: the front end moved, the trip at the 64th framing error, relock on the moved front end; READOUT: serializer and derandomizer stuck with a receiver holding ready high and one raising it only after valid, in both states, each trip 1,024 cycles after the condition began, 40 records owed counted in LOST_RECORDS each time with the event numbers kept; all entries held with drops, LOST_RECORDS +48 in each state; grid recoveries with 2 and 11 words of a record on the link, a copy cut to a no-data record and a histogram read across the recovery; each recovery of exactly its scope, every frame and record equal to the model | the trip within its bound, one recovery of the right scope, no output change outside it | `make top-wd_frame`, `make top-wd_lock`, `make top-wd_readout`, `make top-wd_readout_full`, `make top-wd_grid_inflight` |
-| store and I2C recoveries at the top level (review finding W3) | SCRUB: each store's sweep stopped, the trip 5,120 cycles after its last round in both states, a fault held through the recovery tripping again one bound later, the first round 2,377 and 2,258 cycles after the recovery, a working word flipped after it repaired in 14 and 11 cycles with its frames flagged, no trigger frame changed; W3: a load taken just before a store recovery and a run request, the run state only after the round that follows (STATUS run pending, WATCHDOG 0x5F meanwhile) with the new word in the working copy; I2C: the target held on an acknowledge in the configuration state and on a 0 data bit in the run state with SCL stopped, the trip 2^21 cycles after SDA was pulled, SDA released in the first reset cycle and the next transfer answered | as specified | `make top-wd_scrub`, `make top-wd_store_load`, `make plain-wd_i2c` |
-| monitors disabled, watchdog upsets and false trips | each monitor's fault held past its bound with its WATCHDOG bit clear: no recovery, nothing counted, no flag, and the trip once the bit is set again; one upset in each of the 30 copies of the watchdog's registers and in one recovery line flop of each scope under traffic: no trip, no recovery, 17,744 frames and 1,026 records equal to the model; every other top-level test and `top-campaign` end with SEFI_RECOVERIES and I2C_TIMEOUTS at 0 | no recovery, no output change | `make top-wd_disabled`, `make plain-wd_i2c_disabled`, `make top-wd_upset`, `make ci` |
+| store and I2C recoveries at the top level (review finding W3) | SCRUB: each store's sweep stopped, the trip 5,120 cycles after its last round in both states, a fault held through the recovery tripping again one bound later, the first round 2,377 and 2,258 cycles after the recovery, a working word flipped after it repaired in 14 and 11 cycles with its frames flagged, no trigger frame changed; W3: a load taken just before a store recovery and a run request, the run state only after the round that follows (STATUS run pending, WATCHDOG 0x5F meanwhile) with the new word in the working copy; I2C: the target held on an acknowledge in the configuration state and on a 0 data bit in the run state with SCL stopped, the trip 2^21 cycles after SDA was pulled, SDA released in the first reset cycle and the next transfer answered | as specified | `make top-wd_scrub`, `make top-wd_store_load`, `make top-wd_i2c` (in `make top-long`) |
+| monitors disabled, watchdog upsets and false trips | each monitor's fault held past its bound with its WATCHDOG bit clear: no recovery, nothing counted, no flag, and the trip once the bit is set again; one upset in each of the 30 copies of the watchdog's registers and in one recovery line flop of each scope under traffic: no trip, no recovery, 17,744 frames and 1,026 records equal to the model; every other top-level test and `top-campaign` end with SEFI_RECOVERIES and I2C_TIMEOUTS at 0 | no recovery, no output change | `make top-wd_disabled`, `make top-wd_i2c_disabled` (in `make top-long`), `make top-wd_upset`, `make ci` |
 | watchdog unit and proofs | 18 scenarios of every monitor at reduced bounds against the bench's own model, seeds 1 to 5; a proof (PDR, not bounded) at reduced bounds that each monitor trips exactly when its condition has held for its bound, that each recovery line is low for exactly four cycles and that each store restores until the rounds owed are paid; the accept path proved with the event number, the records owed and the lost queue | every check passes, every proof complete | `make unit-watchdog`, `make formal-watchdog`, `make formal-accept` |
 | best-choice payload at the top level | latency 32 and no frame lost over 2,000 slots on the full and 2,000 on the half link with 14,188 frames equal to the model; five runs changing between the latents and the list on both links with all 2,525 frames in flight suspect and 300 clean frames of each run equal to the model; run-state writes of TRIG_PAYLOAD refused (REFUSED_WRITES +1 each, REFUSED, value kept); 144 flips of the TRIG_PAYLOAD copies (register file, encoder, framer) with TMR_CORRECTED +144 and no output changed; 14 parity flips in the unit's 7 registers flag exactly their 14 slots with PARITY_HITS 14 and EXCLUDED 14 in the list payload and nothing in the latent payload; anomaly bits, energy sums, flags, records (2,153 words) and the histogram words read equal in both payloads over 700 slots; every test with SEFI_RECOVERIES and I2C_TIMEOUTS at 0 | as specified | `make top-best_latency`, `make top-best_change`, `make top-best_refused`, `make top-best_copy_upset`, `make top-best_parity_upset`, `make top-best_compare` |
 | best-choice vectors | 96 frames of the full-link set and 96 of the half-link set, with a dead-channel mask, zero suppression, channels at 65,535, frames with fewer than N channels above 0 and eight channels in one code bin (review finding B1), every trigger word equal to NumPy | every word equal | `make top-best_vectors` |
