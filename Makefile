@@ -111,7 +111,7 @@ top-%:
 # assertions presume no upset, so a failed one is listed and does not stop the run
 CAMPAIGN_ARGS = +verilator+error+limit+1000000
 CAMPAIGN_CI_UPSETS ?= 800
-CAMPAIGN_SEEDS ?= 101 102 103 104
+CAMPAIGN_SEEDS ?= 101 102 103 104 105 106
 CAMPAIGN_UPSETS ?= 1500
 # these seeds of campaign-long run in a shape of their own: stride 1, two filters, eight
 # latents and four decoder filters
@@ -123,11 +123,13 @@ CAMPAIGN_MASK_SEEDS ?= 102 104
 CAMPAIGN_MASK ?= 910420881D08428B
 # these seeds run on the half link, with the widest latents that fit its 32-bit field
 # (2 bits for 16 latents, 4 bits for the eight latents of CAMPAIGN_SHAPE)
-CAMPAIGN_HALF_SEEDS ?= 101 104
+CAMPAIGN_HALF_SEEDS ?= 101 104 106
 # these seeds send the best-choice list in place of the latents, so that 101 runs the
 # latents on the half link, 102 the list on the full link, 103 the latents on the full
 # link and 104 the list on the half link
 CAMPAIGN_BEST_SEEDS ?= 102 104
+# these seeds send the super cells, 105 on the full link and 106 on the half link
+CAMPAIGN_SUPER_SEEDS ?= 105 106
 
 top-campaign:
 	@mkdir -p $(BUILD)/top
@@ -152,6 +154,9 @@ campaign-long:
 		done; \
 		best=; for listed in $(CAMPAIGN_BEST_SEEDS); do \
 			if [ $$listed = $$seed ]; then best=+CAMPAIGN_BEST; fi; \
+		done; \
+		for listed in $(CAMPAIGN_SUPER_SEEDS); do \
+			if [ $$listed = $$seed ]; then best=+CAMPAIGN_SUPER; fi; \
 		done; \
 		./Vtb +verilator+seed+$$seed +verilator+rand+reset+2 +SEED=$$seed $(CAMPAIGN_ARGS) \
 			+TEST=campaign +UPSETS=$(CAMPAIGN_UPSETS) $$shape $$mask $$half $$best > campaign_long_$$seed.log 2>&1 & \

@@ -509,7 +509,7 @@ word lists, and about three lists wait between cycle 7 and the scorer's result c
      - note
      - None needed, suspect frames are excluded by rule. The payload comparison runs
        without upsets, and the parity upset test checks EXCLUDED.
-     - ``top-best_compare``, ``top-best_parity_upset``
+     - ``top-payload_compare``, ``top-best_parity_upset``
 
 Findings of the watchdog revision review
 ----------------------------------------
@@ -623,12 +623,12 @@ assertion, the testbench clock, two tests and the campaign's seeds.
        ``a_take_slot`` stays enabled across a grid recovery.
      - ``top-wd_grid_format``, ``unit-best``
    * - BR5
-     - ``top-best_compare`` read only part of the histogram, so a bin counted
+     - ``top-payload_compare`` read only part of the histogram, so a bin counted
        differently in the two payloads could pass.
      - low
      - The test compares every bin, EXCLUDED and HIST_SEQ of the frozen bank in both
        payloads.
-     - ``top-best_compare``
+     - ``top-payload_compare``
    * - BR6
      - No ``make campaign-long`` seed ran the latents on the full link.
      - low
