@@ -14,7 +14,8 @@ then the rounded mean of its live neighbors. For a trigger link of half the band
 the latent width can be set from 2 to 6 bits and the frames sent as 64 bits in four
 16-bit words. The frames of a period are counted into a 32-bin histogram of the
 distance score or the reconstruction error, which a host reads over I2C while the
-block runs. The latent field can carry instead the channels of highest energy.
+block runs. The latent field can carry instead the channels of highest energy, or the
+energy and peak of four super cells of 4x4 channels.
 Control state is triplicated, parameters are scrubbed from SECDED golden
 copies, and datapath registers carry parity.
 
@@ -28,6 +29,7 @@ copies, and datapath registers carry parity.
    | bz_capture -> bz_conv -> bz_dense   |     accept ctrl       4 banks + meta
    |      |        -> bz_scorer -> delay |     derandomizer      (SECDED, SRAM)
    |      +-> bz_best_choice --^ list    |
+   |      +-> bz_super_cells --^ cells   |
    +------|------------|--------^----|---+     serializer             ^
           |   latents, |  recon |    | result      |                  |
           |       acts v        |    |             |                  |
@@ -132,6 +134,15 @@ copies, and datapath registers carry parity.
   takes the latents' place in the alignment entries in cycle 18. The anomaly bits,
   energy sum, flags, histogram and records are the same in both payloads, and the
   latency stays 32 cycles.
+- A super-cell trigger payload. TRIG_PAYLOAD 2 fills the latent field with four cells of
+  4x4 channels, each with the exact 20-bit sum of its energies after zero suppression
+  and the 4-bit position of its highest energy on the full link, or an 8-bit floating
+  code of the sum on the half link (exact below 16, 0x8F at the largest sum). A value of
+  3 is refused. A new unit `bz_super_cells` beside the best-choice unit sums and
+  compares each word's half cells, joins them at words 1 and 3 and forms the half-link
+  codes from its own triplicated copy of LINK_HALF, so the framer packs the cells like
+  the list and its cycle-30 path gains nothing. Every register of the unit carries
+  parity, and the latency stays 32 cycles.
 
 The ports, formats, registers and error behaviour are specified in
 `doc/interface.rst`. The unit structure and internal timing are in `doc/design.rst`,
