@@ -122,7 +122,7 @@ task automatic test_mask_refused();
 
   // configuration state under traffic, every frame suspect
   bring_up(64, 1'b0, 100);
-  data = {8'h08};
+  data = {8'h09};
   mr_expect(RegVersion, data, "VERSION");
   mr_expect_mask("after reset", 1'b1);
   mr_expect_refused_count("after reset");

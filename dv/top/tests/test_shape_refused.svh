@@ -102,7 +102,7 @@ task automatic test_shape_refused();
   // configuration state under traffic, every frame suspect
   bring_up(64, 1'b0, 100);
   sr_shape = 16'(ShapeReset);
-  sr_expect(RegVersion, 1, 8'h08, "VERSION");
+  sr_expect(RegVersion, 1, 8'h09, "VERSION");
   sr_expect(RegShape, 2, 16'h07FF, "SHAPE after reset");
   sr_expect(RegCounterBase + 8'(2 * CntRefusedWrites), 2, 0, "REFUSED_WRITES after reset");
 
