@@ -355,3 +355,26 @@ Design weaknesses
        one check of the run state that reads the model's own state and cannot fail from
        the design (the STATUS read beside it is the real check). Its two cover points
        are hit in the coverage build (12,797 and 1 hits).
+   * - Super-cell unit bench never takes without a chain move
+     - ``unit-super`` drives a word in every cycle, so every take falls on a chain move.
+       The rule for a take without one (after a relock or a control-register upset:
+       the taken entry's valid bit falls, and a parity error then raises
+       ``field_error_o`` without ``parity_hit_o``) is not exercised by the bench.
+   * - LINK_HALF change at the super-cell unit's sampling cycle
+     - The unit forms a slot's field in cycle 6 from LINK_HALF as it was in cycle 5. A
+       SHAPE write whose timing leaves uncertain whether it reached the unit's copy by
+       cycle 5 is taken by the transaction-level model as the new value, without a
+       second expectation. Such a frame is in the configuration state and suspect, and
+       no test writes LINK_HALF at that cycle with the super cells selected.
+   * - Few super-cell frames between the energy field's limits at ESUM_SHIFT 0
+     - In the case set ``super_full_s0`` only 11 of 128 frames have an energy field
+       strictly between 0 and 1,023; 111 saturate at 1,023. The sum check
+       min((S0 + S1 + S2 + S3) >> ESUM_SHIFT, 1023) therefore compares unsaturated
+       sums on few frames at ESUM_SHIFT 0, and on every frame at the reset value.
+   * - Payload tests share their passes between payloads
+     - ``top-payload_compare`` reads the whole frozen histogram bank over I2C in the
+       super-cell run only, and compares the banks of the latent and list runs with it
+       by a copy taken in the same cycle. ``top-super_parity_upset`` flips the
+       super-cell unit's registers on the full link only (the list pass runs on the
+       half link). ``top-payload_copy_upset`` upsets the copies with the super cells on
+       both links and the list on the half link, with no pass in the latent payload.

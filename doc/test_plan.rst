@@ -896,7 +896,7 @@ configuration state followed by ``refused_write``.
    * - Upsets of every copy of TRIG_PAYLOAD and of LINK_HALF of ``u_encoder.u_super``
        under traffic, with the super cells on the full and on the half link and with the
        list on the half link: the register file's ``u_cfg`` copies, ``u_encoder.u_payload``,
-       bits 5:4 of ``u_framer.u_format`` and ``u_encoder.u_super.u_link_half``, each copy
+       bits 5:4 of ``u_framer.u_format`` and the unit's own ``u_link_half``, each copy
        twice in every phase of the slot, bit 0 of TRIG_PAYLOAD in the first round and bit
        1 in the second. Every frame and record equal to the model, none suspect, TMR_CORRECTED up by one
        per flip and every other counter as the model, TRIG_PAYLOAD read back unchanged
