@@ -42,24 +42,24 @@ Targets and sign-off
    * - Drivers over the fanout limit and thin hold margin in the layouts
      - Every block of ``make pnr`` that was routed on this revision or the layer-shape
        revision has no slew or capacitance violation, but drivers remain over the
-       platform's fanout limit of 8: 2 in the latency buffer, 55 in the best-choice unit, 1 in the capture lane, 33
+       platform's fanout limit of 8: 2 in the latency buffer, 60 in the best-choice unit, 55 in the super-cell unit, 1 in the capture lane, 33
        in the mask stage, 64 in the convolution's filter unit, 127 in the dense latent,
        42 in the framer, 163 in the histogram, 20 in the watchdog,
        105 in the scorer, 45 in the transposed-convolution filter, 183 in the
        activation delay, 37 in the error stage and 287 in the decoder's dense group.
        The worst hold slack at the fast corner is positive everywhere but at or below
-       the flow's 0.2 ns repair margin in several blocks, +0.226 ns in the best-choice
-       unit (repaired to 0.3 ns, below that margin; an earlier layout repaired to 0.2 ns
-       left +0.194 ns), +0.15 ns in the capture lane, +0.196 ns in the dense latent and +0.199 ns
+       the flow's 0.2 ns repair margin in several blocks, +0.224 ns in the best-choice
+       unit (repaired to 0.3 ns, below that margin, as in the two layouts before at
+       +0.226 and +0.194 ns), +0.192 ns in the super-cell unit, +0.15 ns in the capture lane, +0.196 ns in the dense latent and +0.199 ns
        in the histogram. The framer has +0.192 ns on this revision (+0.206 ns on the watchdog revision) and the watchdog, repaired to 0.3 ns,
        +0.283 ns. The error stage, the scorer, the activation delay, the convolution's
        filter unit, the dense latent and the transposed-convolution filter were laid out
        on the layer-shape RTL, which this revision does not change in those units. The
        capture lane, the mask stage and the histogram were laid out on earlier
        revisions, the watchdog on the watchdog revision, the framer and the latency
-       buffer (hold +0.28 ns) and the best-choice unit on this one. The best-choice
-       layout ran on the unit's RTL before its merge moved into ``bz_best_merge``,
-       which a Yosys equivalence check of the two selects found equal in every signal.
+       buffer (hold +0.28 ns) on the best-choice revision, and the best-choice unit,
+       with its merge in ``bz_best_merge``, and the super-cell unit on this one. The
+       framer was not laid out again with the two-bit payload.
    * - Gate-level test without delays and on the trigger link only
      - ``make gate`` simulates the netlist of ``make synth`` in Icarus from X without
        the cell delays (``-gno-specify``), so it shows function and a known state
@@ -67,44 +67,58 @@ Targets and sign-off
        rather than loaded over I2C, only the settings of the case set and CTRL are
        written and STATUS is read over I2C, and the readout link, fast commands,
        upsets, the histogram's registers and the watchdog's recoveries are not
-       exercised at gate level. On the netlist of this revision's ``make synth``, made
-       before the best-choice merge moved into its own module, the reset check passed
-       in 231 s of Icarus. The plain set of 200 frames and the half-link set
-       ``half_w2k16`` were started side by side and stopped before their end, after the
-       register writes, at cycles 9,000 and 11,000, so no frame of this revision's
-       netlist has been compared. The plain set last passed on the decoder revision and
-       a half-link set of 40 frames on the histogram revision.
+       exercised at gate level. On this revision's netlist the reset check passed. The
+       plain set of 200 frames and the half-link set ``half_w2k16`` (80 frames) passed
+       on the netlist of the revision before the super cells. The super-cell sets
+       ``super_full`` and ``super_half`` were started on this revision's netlist beside
+       two landing checks and stopped, ``super_half`` killed for lack of memory while
+       Icarus compiled the netlist, so no super-cell frame has been compared at gate
+       level. ``make gate-rtl`` passes both sets on the RTL.
    * - Top-level tests on seeds 2 to 6 not run on this revision
-     - ``make seeds SEEDS="2 3 4 5 6"`` was not run whole on this revision. A run of
-       every top-level test on seeds 2 to 6 was started from the build without coverage
-       and stopped after two runs, to leave the machine to the landing check. Both
-       runs made, ``lost`` and ``store_write_upset`` on seed 2, passed. ``top-wd_readback`` passes on seeds 1 to 6, its failure on
-       seed 2 being the testbench clock's falling edge at time 0 (review finding BR2).
-       ``unit-best`` passed on seeds 1 to 8 on the previous revision.
-   * - ``make ci`` processor time above the CI budget
+     - ``make seeds SEEDS="2 3 4 5 6"`` was not run whole. On the revision before the
+       super cells every top-level test of ``make ci`` and ``make top-long`` passed on
+       seed 2 (96 runs), and 8 tests passed on seed 3, before the run was stopped to
+       leave the machine to the landing check. The super-cell tests ran on seeds 1 and
+       2, and ``unit-super`` on seeds 1 to 8. The other runs were not made.
+   * - Framer slack before placement below the previous revision's
+     - ``make synth`` gives the framer +9.48 ns before placement, against +10.09 ns on
+       the revision before the super cells, where the target is no reduction. The
+       worst path runs from the training state through the PRBS-7 and CRC-8 trees into
+       a word register, and synthesis of the framer alone
+       (``make synth SYNTH_TOP=bz_trig_framer``) gives +6.69 ns against +6.98 ns on the
+       old RTL, from a latent-field input through the field select and the CRC tree.
+       The framer's only change is the select's condition, payload 1 or 2 instead of
+       payload 1, a decode of the two-bit copy in front of the field multiplexer. One
+       attempt was made; holding the decoded select in the format copy would remove it
+       and was not tried.
+   * - ``make campaign-long`` not run with the super-cell seeds
+     - ``make campaign-long`` now runs six seeds, 105 and 106 sending the super cells
+       on the full and the half link. It was not run on this revision. Its last result,
+       on the four seeds of the revision before the super cells, is in the README.
+       ``top-campaign`` with ``+CAMPAIGN_SUPER`` passed on seed 1 (full link) and on
+       seed 2 with ``+CAMPAIGN_HALF`` (800 upsets each, 0 escapes).
+   * - ``make ci`` processor time and the two-core run
      - The per-landing check must stay within 12,000 s of processor time summed over the
-       targets of ``make ci``, so that it ends in under 100 minutes on two cores.
-       ``.ci/run`` from a clean clone with an empty HOME on the revision before this
-       one's test split, on eight cores shared with a layout, synthesis and two
-       gate-level runs, passed 218 targets with 20,798 s of processor time (106
-       minutes). This revision runs the top-level tests that add no cover point from
-       the build without coverage, about 2.2 times faster, leaves six of the eight
-       full loads to ``make top-long``, compiles each unit bench and mutant in one C++
-       group and the top-level testbench in 12 instead of 48, each of which parses the
-       testbench's 8 MB class header again, and runs ``make accuracy`` without
-       coverage. ``.ci/run`` of this revision from a clean clone with an empty HOME, on
-       eight cores that a layout and other builds shared for its first half, passed 214
-       targets with 16,023 s of processor time in 41 minutes. The budget is missed after
-       two attempts. No ``.ci/run``
-       restricted to two cores was made. At this figure a two-core machine would take
-       at least 134 minutes, past CI's two-hour limit, so a landing on such a machine
-       would fail until the figure falls below about 12,000 s. The figure splits into the two testbench builds (2,295 s), the top-level tests
-       with coverage (4,709 s) and without it (4,136 s, 806 s of them ``top-wd_i2c``),
-       the mutants (4,143 s, against 3,959 s with eight C++ groups before, so the one
-       group did not lower their time measurably), the unit tests (1,498 s) and lint,
-       elaboration, proofs and accuracy (286 s). A testbench deposit of upsets by nonblocking
-       assignment, tried to keep the design's logic out of the active region, made
-       the simulation twice as slow and was not kept.
+       targets of ``make ci`` and end in under 100 minutes on two cores. This revision
+       builds the top-level testbench once, counting cover points and the lines of
+       ``rtl/top`` only, runs every top-level test from it, moves the two I2C monitor
+       tests to ``make top-long`` and keeps long loops rolled in five unit benches.
+       ``.ci/run`` from a clean clone with an empty HOME took 11,157 s on eight cores
+       shared with other builds, on the same tree except that three refusal tests still
+       expected VERSION 0x08 (they ran to their end and failed, and with them the cover
+       report). The run of the final tree passed 221 of 221 targets in 84 minutes on six
+       cores but summed 18,905 s, 4,798 s of it system time: the machine ran short of
+       memory while the top-level testbench compiled beside three gate-level runs and a
+       second landing check, and the build took 3,811 s against 928 s, the unit tests
+       2,792 s against 1,193 s. The figure of an unloaded machine is therefore near
+       11,200 s, within the budget, but the passing run does not show it. A ``.ci/run``
+       restricted to two cores (``taskset -c 0,1``) was started and stopped in its
+       top-level build to leave the cores to the other run, so the two-core time is not
+       measured. At 11,200 s it cannot be under 93 minutes. A testbench change that
+       moves every write of design state into processes of their own, so that Verilator
+       no longer evaluates most of the design in its active region, cut the top-level
+       tests' processor time by 20 % (90 tests, identical logs), and is not yet in the
+       tree.
    * - Tests outside ``make ci``
      - ``make top-long`` runs ``full_load_enc1`` to ``enc3`` and ``full_load_dec1`` to
        ``dec3`` (``dv/top/tests_long.list``), each about 260 s of processor time,

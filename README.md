@@ -167,7 +167,7 @@ tests, because counters on every design line would more than double the top-leve
 simulation time. Targets start as soon as what they depend on has finished, the unit
 tests and the first mutant of each unit while the top-level testbench builds, and all
 builds go through one compiler cache, which serves the runtime objects. A mutant's copy
-of the tree is deleted once it has a verdict, so the run needs about 6 GB of disk. It
+of the tree is deleted once it has a verdict, and the build folder ends at 2.6 GB. It
 needs
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, ccache, Python 3
 with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree with
@@ -179,7 +179,7 @@ with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree with
 | `make top-build`, `make top-<name>` | the top-level testbench and one of its tests; the build first lists every flop and memory of the elaborated design as upset targets |
 | `make top-long` | the eight tests of `dv/top/tests_long.list`, outside `make ci`, after `make top-build`: the full loads of parts 1 to 3 of each store, and the I2C monitor held past its bound of 2^21 cycles with its WATCHDOG bit set and clear (`top-wd_i2c`, `top-wd_i2c_disabled`) |
 | `make top-campaign` | random single upsets of flops and SRAM bits under full traffic, every frame and record against the model |
-| `make campaign-long` | the same on seeds 101 to 104 with 1,500 upsets each, outside `make ci`: seed 101 sends the latents on the half link, 102 the best-choice list on the full link, 103 the latents on the full link and 104 the list on the half link; seeds 103 and 104 run in the layer shape 0x0371, seeds 102 and 104 with 18 channels masked, and the half-link seeds with the widest latents that fit (2 bits for 16 latents, 4 bits for eight) |
+| `make campaign-long` | the same on seeds 101 to 106 with 1,500 upsets each, outside `make ci`: seed 101 sends the latents on the half link, 102 the best-choice list on the full link, 103 the latents on the full link, 104 the list on the half link, 105 the super cells on the full link and 106 on the half link; seeds 103 and 104 run in the layer shape 0x0371, seeds 102 and 104 with 18 channels masked, and the half-link seeds with the widest latents that fit (2 bits for 16 latents, 4 bits for eight) |
 | `make seeds SEEDS="2 3 4 5 6"` | every top-level test on more seeds, outside `make ci` |
 | `make accuracy` | latents of the RTL against the floating-point network |
 | `make top-full_load_enc0` to `enc3`, `make top-full_load_dec0` to `dec3` | every parameter word of both stores loaded and read back over I2C at 1 Mbit/s, split by address range into eight tests that run side by side; `make ci` runs parts 0 and `make top-long` the others |
@@ -231,6 +231,7 @@ also 20 %, and a port with logic on both sides half the period.
 | `bz_score_hist` | whole unit, placed at 30 % utilization | 20,281 |
 | `bz_watchdog` | whole unit, hold repaired to 0.3 ns | 1,477 |
 | `bz_best_choice` | whole unit, hold repaired to 0.3 ns | 11,810 |
+| `bz_super_cells` | whole unit | 6,963 |
 | `bz_dec_dense_group` | one of the eight filter groups of the decoder's dense layer | 88,439 |
 | `bz_dec_tconv_filter` | one of the eight filters of the transposed convolution, without the sum across filters | 18,433 |
 | `bz_dec_error` | whole unit | 14,836 |
@@ -258,7 +259,7 @@ on the watchdog revision's, which this revision changes only as described here.
 | throughput | one frame per slot over 5,000 slots in distance mode and 5,200 slots in the reconstruction, either and both modes, over at least 2,000 slots in each of six shapes, over 2,000 slots with each of five masks in the reset shape and at stride 1, and over 2,011 to 2,031 slots in each of three half-link formats (16 latents of 2 bits, 5 of 6 bits, 8 of 4 bits at stride 1), none lost | one frame per slot | `make top-sustained`, `make top-dec_latency`, `make top-shape_latency`, `make top-mask_latency`, `make top-half_latency` |
 | scrub round, word 0 to word 0 | at most 2,560 cycles in both stores, proved for every input sequence with the store enabled | at most 2,560 cycles | `make formal-scrub`, `make formal-scrub_decoder`, `make unit-store` |
 | random single upsets, CI seed | 800 upsets with the decoder enabled (374 in flops, 426 in SRAM) over 111,747 flop bits in 12,850 registers and 331,520 SRAM bits, 146 of them in the decoder and 93 in its store: no unflagged frame or record in 46,658 frames and 9,357 records, no trigger frame failing CRC-8, 32 cycles on every frame, all 269 upset parameter words repaired (137 of them decoder words), the slowest in 2,250 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
-| random single upsets, four seeds | 6,000 upsets with the decoder enabled and every watchdog monitor on, 1,500 on each of seeds 101 to 104: seed 101 the latents on the half link (16 of 2 bits), 102 the best-choice list on the full link with 18 channels masked (DEAD_MASK 0x910420881D08428B), 103 the latents on the full link in the shape 0x0371 (stride 1, two filters, eight latents, four decoder filters), 104 the list on the half link in that shape and mask; no unflagged frame or record (0 escapes) in 452,252 trigger frames and 70,283 records, no trigger frame failing CRC-8, all 2,079 upset parameter words repaired (665 of them words that the shape does not read), the slowest in 2,381 cycles, SEFI_RECOVERIES 0 and I2C_TIMEOUTS 0 on every seed; run on the testbench before its clock started low, where seed 104 shows the five watchdog line assertions at time 0 that this revision's clock fix removes, and one weight-bank assertion that an upset makes | as above | `make campaign-long` |
+| random single upsets, four seeds | revision before the super cells (`make campaign-long` now runs six seeds and was not run on this revision): 6,000 upsets with the decoder enabled and every watchdog monitor on, 1,500 on each of seeds 101 to 104: seed 101 the latents on the half link (16 of 2 bits), 102 the best-choice list on the full link with 18 channels masked (DEAD_MASK 0x910420881D08428B), 103 the latents on the full link in the shape 0x0371 (stride 1, two filters, eight latents, four decoder filters), 104 the list on the half link in that shape and mask; no unflagged frame or record (0 escapes) in 452,252 trigger frames and 70,283 records, no trigger frame failing CRC-8, all 2,079 upset parameter words repaired (665 of them words that the shape does not read), the slowest in 2,381 cycles, SEFI_RECOVERIES 0 and I2C_TIMEOUTS 0 on every seed; run on the testbench before its clock started low, where seed 104 shows the five watchdog line assertions at time 0 that this revision's clock fix removes, and one weight-bank assertion that an upset makes | as above | `make campaign-long` |
 | decoder words and datapath registers upset | 13 working words (EW, EB, TW, TB and all four RTHR words) and 240 decoder datapath registers upset with the decoder enabled: every one of 38 frames that read a failing word flagged, every word repaired in at most 14 cycles, 239 of the register upsets hit parity, each with a flagged frame, and the test requires a hit for every flagged frame and a flag for every hit; a golden single and double error in the decoder store counted in DEC_GOLDEN_CORRECTED and DEC_GOLDEN_UNCORRECTABLE and logged in DEC_BAD_ADDR with the encoder counters unchanged; the same upsets with the decoder disabled flag and count nothing | every frame that used a failing word or register flagged, the word repaired within 2,560 cycles, nothing flagged or counted with the decoder disabled | `make top-dec_param_upset` |
 | directed upsets of the trigger frame words | all 384 bits of the three copies of the four frame-word registers flipped one at a time, each word in every cycle of its frame: every one of 10,811 frames equal to the model with a good CRC-8 and no suspect bit, TMR_CORRECTED +384 | every upset outvoted, no frame changed | `make top-framer_word_upset` |
 | latents within 1 LSB of the float network | 100.00% of 160,000 latents in the reset shape, 100.00% of 160,000 at stride 1 with two filters and 16 latents, 100.00% of 80,000 at stride 2 with four filters and eight latents, 100.00% of 160,000 in the reset shape with eight channels masked (10,000 frames each; the float encoder takes the same interpolated grid), and on the half link 100.00% of 160,000 latents of 2 bits (SHAPE 0x67FF, DENSE_SHIFT 14, values -2 to 1, 10.7% at the top of the range) and 100.00% of 80,000 latents of 4 bits (SHAPE 0x577F, DENSE_SHIFT 12, 1.3% and 1.7% at the two ends) against a float encoder clamped to the same range; every RTL latent equal to the NumPy integer encoder | at least 99% | `make accuracy` |
@@ -285,17 +286,20 @@ on the watchdog revision's, which this revision changes only as described here.
 | best-choice payload at the top level | latency 32 and no frame lost over 2,000 slots on the full and 2,000 on the half link with 14,188 frames equal to the model; five runs changing between the latents and the list on both links with all 2,525 frames in flight suspect and 300 clean frames of each run equal to the model; run-state writes of TRIG_PAYLOAD refused (REFUSED_WRITES +1 each, REFUSED, value kept); 144 flips of the TRIG_PAYLOAD copies (register file, encoder, framer) with TMR_CORRECTED +144 and no output changed; 14 parity flips in the unit's 7 registers flag exactly their 14 slots with PARITY_HITS 14 and EXCLUDED 14 in the list payload and nothing in the latent payload; anomaly bits, energy sums, flags, records (2,153 words) and the histogram words read equal in both payloads over 700 slots; every test with SEFI_RECOVERIES and I2C_TIMEOUTS at 0 | as specified | `make top-best_latency`, `make top-best_change`, `make top-best_refused`, `make top-best_copy_upset`, `make top-best_parity_upset`, `make top-best_compare` |
 | best-choice vectors | 96 frames of the full-link set and 96 of the half-link set, with a dead-channel mask, zero suppression, channels at 65,535, frames with fewer than N channels above 0 and eight channels in one code bin (review finding B1), every trigger word equal to NumPy | every word equal | `make top-best_vectors` |
 | best-choice unit and proof | 2,464 lists at full rate against the bench's own reference (every case of the plan, every exponent), 84 parity flips each flagging exactly its slot and 77 copy flips changing no list, seeds 1 to 8; the selection and merge proved complete by k-induction at a 1-bit code (depth 5, 23 s), see `doc/known_issues.rst`; the merge alone proved at the full 10-bit code for each of its four list lengths, 1 and 1, 2 and 2, 4 and 4, and 6 and 6 entries (combinational, 22 s) | every check passes | `make unit-best`, `make formal-best`, `make formal-best_merge` |
-| line and branch coverage of the RTL | 98.3% of Verilator's points (1,106 of 1,125) over every unit test and the 30 top-level tests of `dv/top/tests.list`, the coverage build; the 60 tests of `dv/top/tests_plain.list` and `make accuracy` run without coverage and do not feed it; 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
-| cover points of the test plan | 465 of 470 hit, none of the 460 points named in `doc/test_plan.rst` missing from the data, the two points of `top-wd_grid_format` among them; the 5 points of the I2C watchdog tests, which run from the build without coverage, listed in `dv/coverage_outside.txt` and not counted | every point hit | `make ci` (coverage-report) |
-| mutants killed | 90 of 91 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; M96 and M97 relocated to the merge module (`bz_best_merge`), both killed | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| `make ci` run time | from a clean clone with an empty HOME on eight cores shared with a layout and other builds for its first half: 214 of 214 targets passed in 41 minutes, 16,023 s of processor time summed over the targets (the revision before the test split: 218 targets, 20,798 s, 106 minutes on a loaded machine); no run restricted to two cores was made, and at this figure one would take at least 134 minutes (`doc/known_issues.rst`) | at most 12,000 s of processor time, under 100 minutes on two cores | `.ci/run` |
-| top-level tests on more seeds | not run whole on this revision: `top-wd_readback` passes on seeds 1 to 6 (its seed-2 failure was the testbench clock, review finding BR2), `top-wd_grid_format` on seeds 1 to 3, `top-best_compare` on seeds 1 and 2, `lost` and `store_write_upset` on seed 2; the other runs were not made (`doc/known_issues.rst`) | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
-| triplicated bits kept as three flops | all 4,979 bits of 552 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the encoder's 272 registers (1,539 bits) with the best-choice unit's and TRIG_PAYLOAD's copies among them | every bit | `make synth` |
-| synthesized size | 1,153,142 cells of which 21 are SRAM macros, 16.97 mm2 of standard cells; the best-choice unit 11,810 cells (synthesis of `make pnr PNR_BLOCK=bz_best_choice`); 25 minutes and 5.2 GB on a machine shared with other builds | | `make synth` |
-| setup slack at 64 MHz, slow corner, before placement | +4.69 ns after design-rule repair, without wires or clock tree, from a capture lane's input quarter copy to its energy register's parity; the best-choice network +9.62 ns (from the quad register to the word register), the watchdog +9.54 ns, the histogram +7.01 ns, the golden SRAM read paths +5.50 ns, the framer +10.09 ns; hold -0.61 ns before the clock tree | no negative slack | `make synth` |
+| super-cell payload at the top level | latency 32 and no frame lost over 2,000 clean slots on the full and 2,000 on the half link, 13,586 frames equal to the model and 2,000 full-link frames whose cell sums give their energy field; nine runs changing among all three payloads on both links with every frame in flight suspect and 150 clean frames of each run equal to the model; a write of 3 refused in the configuration state and every run-state write of TRIG_PAYLOAD refused (11 writes, 8 refused, each counted, value kept); 288 flips of the TRIG_PAYLOAD copies and of the unit's LINK_HALF copy with the cells on both links and the list on the half link, TMR_CORRECTED +96 per pass and no output changed; 16 parity flips in the unit's 8 registers flag exactly their 16 slots with PARITY_HITS 16 and EXCLUDED 16 with the cells selected, and nothing in the other two payloads; anomaly bits, records (2,132 words), HIST_SEQ and both histogram banks equal in all three payloads over 700 slots; every test with SEFI_RECOVERIES and I2C_TIMEOUTS at 0 | as specified | `make top-super_latency`, `make top-payload_change`, `make top-payload_refused`, `make top-payload_copy_upset`, `make top-super_parity_upset`, `make top-payload_compare` |
+| super-cell vectors (review finding C2) | 128 frames in each of three sets, the full link at ESUM_SHIFT 12 and at 0 and the half link, with a dead-channel mask, zero suppression, channels at 65,535, saturated and empty cells in one frame, every peak position and every code exponent: every trigger word equal to NumPy, 256 energy fields against the cell sums, 512 codes against the code of the model's sum, 384 sums against the energy sum before ESUM_SHIFT | every word equal | `make top-super_vectors` |
+| super-cell unit | every case of the plan at full rate against the bench's own reference on both links (every channel alone, every channel at 65,535, ties within and across words, masked channels, every code exponent), the four sums against the 64 energies in every slot, 96 parity flips each flagging exactly its slot and counted once, copy flips changing no field, seeds 1 to 8; 9 mutant rows of the unit, the encoder's select and the register file's refusal (M103 to M111) killed | every check passes | `make unit-super`, `make mutant-M103` to `make mutant-M111` |
+| line and branch coverage of the RTL | 96.7% of Verilator's points (1,187 of 1,228): the units' lines from every unit test and the lines of `rtl/top` from the 91 top-level tests of `dv/top/tests.list`, whose build counts no other line (`TOP_COVERAGE=points`); 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
+| cover points of the test plan | 504 of 509 hit over every unit test and every top-level test of `make ci`, none of the 499 points named in `doc/test_plan.rst` missing from the data, the 39 points of the super-cell payload among them; the 5 points of the I2C watchdog tests, which run in `make top-long`, listed in `dv/coverage_outside.txt` and not counted | every point hit | `make ci` (coverage-report) |
+| mutants killed | 96 of 97 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; M103 to M111 drawn over the super-cell unit, the encoder's select and the register file's refusal, and M94, M95 and M100 left the table with their lines | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
+| `make ci` run time | from a clean clone with an empty HOME: 221 of 221 targets passed in 84 minutes on six cores of a machine that ran short of memory during the top-level build, with 18,905 s of processor time summed over the targets (the build 3,811 s, the unit tests 2,792 s, the top-level tests 6,822 s, the mutants 5,284 s; 4,798 s of the whole were system time); the same targets from the same tree, except that three refusal tests still expected VERSION 0x08, took 11,157 s on eight cores shared with other builds (the build 928 s, the unit tests 1,193 s, the top-level tests 4,997 s, the mutants 3,840 s); a run restricted to two cores was started and stopped before its end (`doc/known_issues.rst`) | at most 12,000 s of processor time, under 100 minutes on two cores | `.ci/run` |
+| top-level tests on more seeds | not run whole: on the revision before the super cells every test of `make ci` and `make top-long` passed on seed 2 (96 runs) and 8 tests on seed 3; the super-cell tests passed on seeds 1 and 2 (`doc/known_issues.rst`) | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
+| triplicated bits kept as three flops | all 4,998 bits of 558 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the super-cell unit's six registers (16 bits) and the two-bit TRIG_PAYLOAD copies among them | every bit | `make synth` |
+| synthesized size | 1,159,686 cells of which 21 are SRAM macros, 17.08 mm2 of standard cells; the super-cell unit 6,963 cells (`make synth SYNTH_TOP=bz_super_cells`); 20 minutes and 5.3 GB on a machine shared with other builds | | `make synth` |
+| setup slack at 64 MHz, slow corner, before placement | +4.54 ns after design-rule repair, without wires or clock tree, from a capture lane's input quarter copy to its energy register's parity; the payload units +7.98 ns (from the super-cell unit's energy register), the watchdog +9.62 ns, the histogram +6.92 ns, the golden SRAM read paths +5.50 ns, the framer +9.48 ns, 0.61 ns below the +10.09 ns of the revision before the super cells, a missed target (`doc/known_issues.rst`); hold -0.61 ns before the clock tree | no negative slack, the framer's slack not below the previous revision's | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
-| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on this revision's netlist made before the merge moved into its own module (231 s of Icarus beside other runs) | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
-| trigger frames of the gate-level netlist from X | not compared on this revision's netlist: the plain set and the half-link set `half_w2k16` were started and stopped at cycles 9,000 and 11,000, after the register writes; the histogram revision's netlist: 40 of 40 frames of the half-link format set of 16 latents of 2 bits (`+FORMAT_SET=half_w2k16 +FRAMES=40`) equal to NumPy; the decoder revision's: 200 of 200 frames of the plain set | every frame equal, 32 cycles on every frame | `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS="+MASK_SET=random +FRAMES=120"` |
+| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on the netlist of this revision with the super cells (80 s of Icarus) | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
+| trigger frames of the gate-level netlist from X | on the netlist of the revision before the super cells, which differs in the encoder, the framer and the register file: 200 of 200 frames of the plain set and 80 of 80 of the half-link format set of 16 latents of 2 bits equal to NumPy, no cycle with an unknown control output (2,562 s and 2,675 s of Icarus beside other builds); the super-cell sets `super_full` and `super_half` were started on this revision's netlist and stopped, one by a lack of memory while it compiled, so no super-cell frame has been compared at gate level (`doc/known_issues.rst`) | every frame equal, 32 cycles on every frame | `make gate`, `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS=+FORMAT_SET=super_full` |
 | layout of a capture lane at 64 MHz, merged stages and quarter select | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.68 ns slow and +4.45 ns fast, hold +0.50 and +0.15 ns, 3,420 cells; 1 driver over the fanout limit of 8; the worst path runs from a pedestal word through the merged pedestal-to-threshold stage to the energy register | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_capture_lane` |
 | layout of the capture's mask stage at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +1.53 ns slow and +5.91 ns fast, hold +0.57 and +0.22 ns, 17,387 cells; 33 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_capture_mask` |
 | layout of the latency buffer at 64 MHz | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.68 ns slow and +6.58 ns fast, hold +0.66 and +0.28 ns, 7,556 cells and 17 SRAM macros, in 41 minutes beside other builds; 2 drivers over the fanout limit of 8 (histogram revision: +4.53 and +6.50 ns, hold +0.57 and +0.17 ns) | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
@@ -305,7 +309,8 @@ on the watchdog revision's, which this revision changes only as described here.
 | layout of the framer at 64 MHz, with the format copy, the half-link frame, the training after a grid recovery and the packing of the best-choice list | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.21 ns slow and +6.00 ns fast, hold +0.37 and +0.192 ns, 4,506 cells, in 17 minutes of the flow's last stages beside other builds; 42 drivers over the fanout limit of 8; watchdog revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.22 ns slow and +5.99 ns fast, hold +0.41 and +0.206 ns, 4,471 cells, in 37 minutes beside other builds; 43 drivers over the fanout limit of 8 (latent-width revision: +3.17 and +5.97 ns, hold +0.35 and +0.198 ns) | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_trig_framer` |
 | layout of the score histogram at 64 MHz, placed at 30 % utilization | histogram revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +0.27 ns slow and +2.89 ns fast, hold +0.49 and +0.199 ns, 20,827 cells, in 67 minutes on three cores beside other builds; 163 drivers over the fanout limit of 8; the worst path runs from `hist_req_i.word` through the frozen-word select to `hist_rsp_o` | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_score_hist` |
 | layout of the watchdog at 64 MHz, hold repaired to 0.3 ns | watchdog revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.37 ns slow and +3.73 ns fast, hold +0.54 and +0.28 ns, 1,634 cells, in 16 minutes beside other builds; 20 drivers over the fanout limit of 8; an earlier layout repaired to 0.2 ns left +0.171 ns hold at the fast corner | every net routed, no DRC, no negative slack, power grid connected, hold slack at least 0.2 ns | `make pnr PNR_BLOCK=bz_watchdog` |
-| layout of the best-choice unit at 64 MHz, hold repaired to 0.3 ns | this revision, on the unit's RTL before its merge moved into `bz_best_merge` (a Yosys equivalence check of the two selects found every signal equal): routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.25 ns slow and +5.96 ns fast, hold +0.63 and +0.226 ns, 15,845 cells, in 118 minutes beside other builds; 57 drivers over the fanout limit of 8; the earlier layout repaired to 0.2 ns left +0.194 ns hold at the fast corner, and this one is still below its 0.3 ns repair margin (`doc/known_issues.rst`) | every net routed, no DRC, no negative slack, power grid connected, hold slack at least 0.2 ns | `make pnr PNR_BLOCK=bz_best_choice` |
+| layout of the best-choice unit at 64 MHz, hold repaired to 0.3 ns | this revision, with the merge in `bz_best_merge`: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.20 ns slow and +5.94 ns fast, hold +0.59 and +0.224 ns, 14,997 cells, in 104 minutes beside other builds; 60 drivers over the fanout limit of 8; hold is still below its 0.3 ns repair margin, as on the two layouts before (+0.226 and +0.194 ns) (`doc/known_issues.rst`) | every net routed, no DRC, no negative slack, power grid connected, hold slack at least 0.2 ns | `make pnr PNR_BLOCK=bz_best_choice` |
+| layout of the super-cell unit at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.95 ns slow and +6.27 ns fast, hold +0.47 and +0.192 ns, 8,438 cells, in 28 minutes beside other builds; 55 drivers over the fanout limit of 8; fast-corner hold below the 0.2 ns repair margin (`doc/known_issues.rst`) | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_super_cells` |
 | layout of the decoder's activation delay at 64 MHz, entries written in turn, hold repaired to 0.2 ns | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.32 ns slow and +6.40 ns fast, hold +0.47 and +0.19 ns, 17,566 cells; 183 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_act_delay` |
 | layout of the decoder's error stage at 64 MHz | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.31 ns slow and +6.01 ns fast, hold +0.46 and +0.19 ns, 14,490 cells, in 130 minutes; 37 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_error` |
 | layout of a transposed-convolution filter of the decoder at 64 MHz, with its shape copy | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.20 ns slow and +5.53 ns fast, hold +0.51 and +0.21 ns, 18,512 cells, in 117 minutes; 45 drivers over the fanout limit of 8 (on the layer-shape RTL, unchanged since) | as above | `make pnr PNR_BLOCK=bz_dec_tconv_filter` |
