@@ -283,7 +283,7 @@ on the watchdog revision's, which this revision changes only as described here.
 | store and I2C recoveries at the top level (review finding W3) | SCRUB: each store's sweep stopped, the trip 5,120 cycles after its last round in both states, a fault held through the recovery tripping again one bound later, the first round 2,377 and 2,258 cycles after the recovery, a working word flipped after it repaired in 14 and 11 cycles with its frames flagged, no trigger frame changed; W3: a load taken just before a store recovery and a run request, the run state only after the round that follows (STATUS run pending, WATCHDOG 0x5F meanwhile) with the new word in the working copy; I2C: the target held on an acknowledge in the configuration state and on a 0 data bit in the run state with SCL stopped, the trip 2^21 cycles after SDA was pulled, SDA released in the first reset cycle and the next transfer answered | as specified | `make top-wd_scrub`, `make top-wd_store_load`, `make top-wd_i2c` (in `make top-long`) |
 | monitors disabled, watchdog upsets and false trips | each monitor's fault held past its bound with its WATCHDOG bit clear: no recovery, nothing counted, no flag, and the trip once the bit is set again; one upset in each of the 30 copies of the watchdog's registers and in one recovery line flop of each scope under traffic: no trip, no recovery, 17,744 frames and 1,026 records equal to the model; every other top-level test and `top-campaign` end with SEFI_RECOVERIES and I2C_TIMEOUTS at 0 | no recovery, no output change | `make top-wd_disabled`, `make top-wd_i2c_disabled` (in `make top-long`), `make top-wd_upset`, `make ci` |
 | watchdog unit and proofs | 18 scenarios of every monitor at reduced bounds against the bench's own model, seeds 1 to 5; a proof (PDR, not bounded) at reduced bounds that each monitor trips exactly when its condition has held for its bound, that each recovery line is low for exactly four cycles and that each store restores until the rounds owed are paid; the accept path proved with the event number, the records owed and the lost queue | every check passes, every proof complete | `make unit-watchdog`, `make formal-watchdog`, `make formal-accept` |
-| best-choice payload at the top level | latency 32 and no frame lost over 2,000 slots on the full and 2,000 on the half link with 14,188 frames equal to the model; five runs changing between the latents and the list on both links with all 2,525 frames in flight suspect and 300 clean frames of each run equal to the model; run-state writes of TRIG_PAYLOAD refused (REFUSED_WRITES +1 each, REFUSED, value kept); 144 flips of the TRIG_PAYLOAD copies (register file, encoder, framer) with TMR_CORRECTED +144 and no output changed; 14 parity flips in the unit's 7 registers flag exactly their 14 slots with PARITY_HITS 14 and EXCLUDED 14 in the list payload and nothing in the latent payload; anomaly bits, energy sums, flags, records (2,153 words) and the histogram words read equal in both payloads over 700 slots; every test with SEFI_RECOVERIES and I2C_TIMEOUTS at 0 | as specified | `make top-best_latency`, `make top-best_parity_upset`; the change, refusal, copy-upset and compare checks of the list now run in `make top-payload_change`, `make top-payload_refused`, `make top-payload_copy_upset` and `make top-payload_compare` (super-cell row) |
+| best-choice payload at the top level | figures of the revision before the super cells, whose tests the payload tests replaced: latency 32 and no frame lost over 2,000 slots on the full and 2,000 on the half link with 14,188 frames equal to the model; five runs changing between the latents and the list on both links with all 2,525 frames in flight suspect and 300 clean frames of each run equal to the model; run-state writes of TRIG_PAYLOAD refused (REFUSED_WRITES +1 each, REFUSED, value kept); 144 flips of the TRIG_PAYLOAD copies (register file, encoder, framer) with TMR_CORRECTED +144 and no output changed; 14 parity flips in the unit's 7 registers flag exactly their 14 slots with PARITY_HITS 14 and EXCLUDED 14 in the list payload and nothing in the latent payload; anomaly bits, energy sums, flags, records (2,153 words) and the histogram words read equal in both payloads over 700 slots; every test with SEFI_RECOVERIES and I2C_TIMEOUTS at 0 | as specified | `make top-best_latency`, `make top-best_parity_upset`; the change, refusal, copy-upset and compare checks of the list now run in `make top-payload_change`, `make top-payload_refused`, `make top-payload_copy_upset` and `make top-payload_compare` (super-cell row) |
 | best-choice vectors | 96 frames of the full-link set and 96 of the half-link set, with a dead-channel mask, zero suppression, channels at 65,535, frames with fewer than N channels above 0 and eight channels in one code bin (review finding B1), every trigger word equal to NumPy | every word equal | `make top-best_vectors` |
 | best-choice unit and proof | 2,464 lists at full rate against the bench's own reference (every case of the plan, every exponent), 84 parity flips each flagging exactly its slot and 77 copy flips changing no list, seeds 1 to 8; the selection and merge proved complete by k-induction at a 1-bit code (depth 5, 23 s), see `doc/known_issues.rst`; the merge alone proved at the full 10-bit code for each of its four list lengths, 1 and 1, 2 and 2, 4 and 4, and 6 and 6 entries (combinational, 22 s) | every check passes | `make unit-best`, `make formal-best`, `make formal-best_merge` |
 | super-cell payload at the top level | latency 32 and no frame lost over 2,000 clean slots on the full and 2,000 on the half link, 13,586 frames equal to the model and 2,000 full-link frames whose cell sums give their energy field; nine runs changing among all three payloads on both links with every frame in flight suspect and 150 clean frames of each run equal to the model; a write of 3 refused in the configuration state and every run-state write of TRIG_PAYLOAD refused (11 writes, 8 refused, each counted, value kept); 288 flips of the TRIG_PAYLOAD copies and of the unit's LINK_HALF copy with the cells on both links and the list on the half link, TMR_CORRECTED +96 per pass and no output changed; 16 parity flips in the unit's 8 registers flag exactly their 16 slots with PARITY_HITS 16 and EXCLUDED 16 with the cells selected, and nothing in the other two payloads; anomaly bits, records (2,132 words), HIST_SEQ and both histogram banks equal in all three payloads over 700 slots; every test with SEFI_RECOVERIES and I2C_TIMEOUTS at 0 | as specified | `make top-super_latency`, `make top-payload_change`, `make top-payload_refused`, `make top-payload_copy_upset`, `make top-super_parity_upset`, `make top-payload_compare` |
