@@ -335,8 +335,8 @@ CI_TARGETS := $(if $(TOP_TESTS),top-build@$(CI_TOP_SLOTS)) \
 	coverage-report:$(call after,$(COVERAGE_RUNS))@1 mutants-count:$(call after,$(MUTANT_IDS:%=mutant-%))@1
 
 # every build goes through one compiler cache, which starts empty, so the unit tests and
-# mutants share the verilator runtime objects; the cache is kept small because the disk
-# of a landing machine may be
+# mutants share the verilator runtime objects; the cache is capped at 2 GB, because a
+# landing machine's disk may be small
 ci:
 	@rm -rf $(BUILD)/coverage $(BUILD)/mutants $(BUILD)/ccache
 	OBJCACHE=$(if $(shell command -v ccache),ccache) CCACHE_DIR=$(abspath $(BUILD))/ccache CCACHE_BASEDIR=$(CURDIR) \

@@ -191,6 +191,11 @@ draw() {
   done
 }
 
+# a copy and its build take a few hundred megabytes, so only the logs stay
+keep_logs() {
+  find "$1" -mindepth 1 -maxdepth 1 ! -name '*.log' -exec rm -rf {} +
+}
+
 run_one() {
   local id=$1 kind file line old new test dir
   IFS=$'\t' read -r id kind file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -213,7 +218,7 @@ run_one() {
   case "$test" in top-*) prebuild=top-build ;; esac
   if [ -n "$prebuild" ] && ! make -C "$dir" --no-print-directory "$prebuild" BUILD=build JOBS="${BUILD_JOBS:-2}" UNIT_GROUPS="${BUILD_GROUPS:-8}" COVERAGE=0 TOP_COVERAGE=0 > "$dir/build.log" 2>&1; then
     echo "$id BUILD-ERROR $test"
-    find "$dir" -mindepth 1 -maxdepth 1 ! -name '*.log' -exec rm -rf {} +
+    keep_logs "$dir"
     return
   fi
   make -C "$dir" --no-print-directory "$target" BUILD=build JOBS="${BUILD_JOBS:-2}" UNIT_GROUPS="${BUILD_GROUPS:-8}" COVERAGE=0 TOP_COVERAGE=0 > "$dir/test.log" 2>&1
@@ -225,8 +230,7 @@ run_one() {
   else
     echo "$id BUILD-ERROR $test"
   fi
-  # a copy and its build take a few hundred megabytes, so only the logs stay
-  find "$dir" -mindepth 1 -maxdepth 1 ! -name '*.log' -exec rm -rf {} +
+  keep_logs "$dir"
 }
 
 # A row's line becomes the line of its file whose text, without leading blanks, is the row's
@@ -275,7 +279,7 @@ case "${1:-}" in
       export CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
       export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$(cd "$build" && pwd)}
     fi
-    export -f run_one
+    export -f run_one keep_logs
     export table build
     printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_one {}'
     ;;
