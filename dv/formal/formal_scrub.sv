@@ -35,6 +35,7 @@ module formal_scrub
   ) u_store (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .hard_rst_ni(rst_ni),
       .cfg_i      (cfg_i),
       .enable_i   (1'b1),
       .ws_req_i   (ws_req_i),

@@ -8,6 +8,7 @@ module bz_store_port
     input  logic                 clk_i,
     input  logic [          2:0] rst_ni,
     input  logic                 rst_voted_ni,
+    input  logic                 hard_rst_ni,
     input  logic                 checking_i,
     input  logic                 enable_i,
     input  logic                 run_i,
@@ -188,13 +189,17 @@ module bz_store_port
       port_ctrl_d.kind = OpSweep;
       port_data_d.addr = sweep_addr_i;
     end
-    port_ctrl_d.we  = grant_load || grant_write_back;
+    port_ctrl_d.we  = (grant_load || grant_write_back) && hard_rst_ni;
     port_ctrl_d.req = rst_voted_ni && (grant_load || grant_readback || enable_i);
   end
 
   // The port flops have no asynchronous reset. rst_ni falls just after an edge, so
   // the operation already held completes at the next edge while the request flop
   // loads zero there, and the SRAM never samples a half-reset address or word.
+  // The hard reset clears slow control asynchronously up to two edges earlier, so a
+  // request copied at that edge may be torn. hard_rst_ni blocks every write from the
+  // next edge on and drops the copies, and it reaches one bit of each, so an edge
+  // that sees it fall still takes a whole operation or none.
   bz_tmr_reg #(
       .T(port_ctrl_t),
       .ResetValue('0)
@@ -303,6 +308,7 @@ module bz_store_port
       load_d.addr  = req_addr_i;
       load_d.data  = req_data_i;
     end
+    if (!hard_rst_ni) load_d.valid = 1'b0;
   end
 
   always_comb begin
@@ -313,6 +319,7 @@ module bz_store_port
       readback_d.valid = 1'b1;
       readback_d.addr  = req_addr_i;
     end
+    if (!hard_rst_ni) readback_d.valid = 1'b0;
   end
 
   bz_tmr_reg #(
@@ -412,10 +419,16 @@ module bz_store_port
   // the write of a taken load is in the port register at the next edge, which no reset clears
   a_load_to_port :
   assert property (@(posedge clk_i) disable iff (!checking_i)
-                   grant_load |=> port_ctrl_q.req && port_ctrl_q.we && port_ctrl_q.kind == OpLoad);
+                   grant_load && hard_rst_ni |=>
+                   port_ctrl_q.req && port_ctrl_q.we && port_ctrl_q.kind == OpLoad);
 
   a_write_back_run :
   assert property (@(posedge clk_i) disable iff (!checking_i) grant_write_back |-> run_i);
+
+  // no write is taken into the port while the hard reset is asserted
+  a_hard_reset_no_write :
+  assert property (@(posedge clk_i) disable iff (!checking_i)
+                   !hard_rst_ni |=> !port_ctrl_q.we);
 
   a_array_write :
   assert property (@(posedge clk_i) disable iff (!checking_i)

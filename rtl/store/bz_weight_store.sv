@@ -16,6 +16,7 @@ module bz_weight_store
 ) (
     input  logic             clk_i,
     input  logic       [2:0] rst_ni,
+    input  logic       [2:0] hard_rst_ni,
     // only the run state is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  bz_cfg_t          cfg_i,
@@ -55,6 +56,7 @@ module bz_weight_store
   } wr_ctrl_t;
 
   typedef struct packed {
+    logic run;
     logic enabled;
     logic swept;
   } enable_state_t;
@@ -109,9 +111,10 @@ module bz_weight_store
   /* verilator lint_off SYNCASYNCNET */
   logic rst_n;
   /* verilator lint_on SYNCASYNCNET */
+  logic hard_rst_n;
   logic [TmrCount-1:0] mismatch;
   logic checking;
-  localparam enable_state_t EnableStateReset = '{enabled: EnableReset, swept: 1'b0};
+  localparam enable_state_t EnableStateReset = '{run: 1'b0, enabled: EnableReset, swept: 1'b0};
 
   enable_state_t enable_d;
   enable_state_t enable_q;
@@ -176,9 +179,15 @@ module bz_weight_store
       .rst_no(rst_n)
   );
 
-  // Enable and swept flag. The enable is registered in its own triplicated copy, so that
-  // neither an upset nor the asynchronous reset of the configuration can start a
-  // write-back or a port operation in mid-cycle.
+  bz_rst_vote u_hard_rst_vote (
+      .rst_ni(hard_rst_ni),
+      .rst_no(hard_rst_n)
+  );
+
+  // Run state, enable and swept flag. Run and enable are registered in their own
+  // triplicated copy, so that neither an upset nor the asynchronous reset of the
+  // configuration can start or cancel a write-back or a port operation in mid-cycle.
+  assign enable_d.run = cfg_i.run;
   assign enable_d.enabled = enable_i;
   assign enable_d.swept   = enable_i && enable_q.enabled && (enable_q.swept || write_ctrl_q.last);
 
@@ -209,9 +218,10 @@ module bz_weight_store
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .rst_voted_ni      (rst_n),
+      .hard_rst_ni       (hard_rst_n),
       .checking_i        (checking),
       .enable_i          (enabled),
-      .run_i             (cfg_i.run),
+      .run_i             (enable_q.run),
       .load_req_i        (load_req),
       .readback_req_i    (readback_req),
       .req_addr_i        (ws_req_i.addr),

@@ -90,7 +90,8 @@ module bz_top
   bz_events_t watchdog_events;
   bz_events_t events;
 
-  // resets: the weight store's also asserts on an edge, see the design notes
+  // resets: the weight store's also asserts on an edge, see the design notes; the stores
+  // also see the hard reset, which drops a request copied while it clears slow control
   bz_rst_sync #(
       .SyncAssert(1'b0)
   ) u_rst_sync (
@@ -190,6 +191,7 @@ module bz_top
   ) u_store (
       .clk_i      (clk_i),
       .rst_ni     (store_rst_n),
+      .hard_rst_ni(rst_n),
       .cfg_i      (cfg),
       .enable_i   (1'b1),
       .ws_req_i   (ws_req),
@@ -206,6 +208,7 @@ module bz_top
   ) u_dec_store (
       .clk_i      (clk_i),
       .rst_ni     (dec_store_rst_n),
+      .hard_rst_ni(rst_n),
       .cfg_i      (cfg),
       .enable_i   (decoder_enabled(cfg)),
       .ws_req_i   (dec_ws_req),
@@ -492,7 +495,8 @@ module bz_top
   assert property (@(posedge clk_i)
       u_regfile.rst_ni == rst_n && u_seu.rst_ni == rst_n && u_hist.rst_ni == rst_n &&
       u_watchdog.rst_ni == rst_n && u_timing.rst_ni == rst_n && u_buffer.rst_ni == rst_n &&
-      u_readout.rst_ni == rst_n);
+      u_readout.rst_ni == rst_n && u_store.hard_rst_ni == rst_n &&
+      u_dec_store.hard_rst_ni == rst_n);
 
   a_grid_scope :
   assert property (@(posedge clk_i)

@@ -42,6 +42,7 @@ module tb_store_bench
 
   logic clk = 1'b0;
   logic [2:0] rst_n = 3'b000;
+  logic [2:0] hard_rst_n = 3'b000;
   bz_cfg_t cfg = '0;
   logic enable = EnableReset;
   bz_ws_req_t ws_req = '0;
@@ -85,6 +86,7 @@ module tb_store_bench
   ) dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .hard_rst_ni(hard_rst_n),
       .cfg_i      (cfg),
       .enable_i   (enable),
       .ws_req_i   (ws_req),
@@ -1417,6 +1419,7 @@ module tb_store_bench
     fill_golden();
     tick(2);
     rst_n <= 3'b111;
+    hard_rst_n <= 3'b111;
     tick(5);
 
     if (!EnableReset) begin
