@@ -250,8 +250,8 @@ gate-rtl:
 		[ $$status -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/gate-rtl/run.log
 
 # place and route of single blocks with the OpenROAD flow, outside the per-landing check
-PNR_BLOCK ?= bz_latency_buffer bz_capture_lane bz_scorer bz_conv_filter bz_dense_latent \
-	bz_dec_dense_group bz_dec_tconv_filter bz_dec_error bz_dec_act_delay bz_trig_framer \
+PNR_BLOCK ?= bz_latency_buffer bz_capture_lane bz_capture_mask bz_scorer bz_conv_filter \
+	bz_dense_latent bz_dec_dense_group bz_dec_tconv_filter bz_dec_error bz_dec_act_delay bz_trig_framer \
 	bz_score_hist bz_watchdog bz_best_choice bz_super_cells
 PNR_CORES ?= 4
 
