@@ -73,7 +73,9 @@ Net                    Copy k                                            Reset p
 ``rst_n``              first synchronizer                                ``u_regfile``, ``u_seu``,
                                                                          ``u_hist``, ``u_watchdog``,
                                                                          ``rst_ni`` of ``u_timing``,
-                                                                         ``u_buffer`` and ``u_readout``
+                                                                         ``u_buffer`` and ``u_readout``,
+                                                                         ``hard_rst_ni`` of ``u_store``
+                                                                         and ``u_dec_store``
 ``grid_rst_n``         ``rst_n[k] & recover_n[ScopeGrid][k]``            ``grid_rst_ni`` of ``u_timing``
                                                                          and ``u_buffer``, ``u_encoder``,
                                                                          ``u_decoder``, ``u_framer``
@@ -374,9 +376,12 @@ Enable
 
 ``enable_i`` is tied high in ``u_store`` and driven by ``decoder_enabled(cfg)`` in
 ``u_dec_store``. The store uses only its registered copy in the ``bz_tmr_reg``
-``u_enable``, which the store's own reset clears to disabled. The port therefore sees
-the enable change on a clock edge only, never with the asynchronous reset of the
-configuration, and an upset in one copy is outvoted. Neither can start a write-back.
+``u_enable``, which the store's own reset clears to disabled. ``cfg_i.run`` is
+registered in the same register, and write-backs are granted and cancelled on the
+copy, one cycle after the register file changes state. The port therefore sees the
+enable and the run state change on a clock edge only, never with the asynchronous
+reset of the configuration, and an upset in one copy is outvoted. Neither can start a
+write-back or split one port operation between two choices.
 
 While the registered enable is low, the store behaves as follows:
 
@@ -393,7 +398,7 @@ While the registered enable is low, the store behaves as follows:
 Loads and readbacks are granted as in the enabled state and are not counted against
 the round budget, and ``status_o.idle`` keeps its meaning.
 
-``status_o.swept`` is the second bit of ``u_enable``. The decoded sweep read of word
+``status_o.swept`` is the ``swept`` bit of ``u_enable``. The decoded sweep read of word
 ``Map.words`` - 1 sets the ``last`` bit of ``u_write_ctrl``, together with the
 working-copy write of that word unless it is uncorrectable, and ``swept`` rises in the
 next cycle, in the first pass after the enable rose. It falls on the first edge at
@@ -418,6 +423,17 @@ lost. The port register is not reset and writes the golden SRAM at the edge afte
 take, so a load taken before the reset is written before it. A readback taken in the
 last cycles before the reset loses its answer, and ``ready`` stays low during the
 reset.
+
+A hard reset clears the register file asynchronously, one or two edges before the
+store's own reset asserts, so the request bits clear one by one and a copy taken at
+that edge can hold a torn address or word. Each store therefore also takes the hard
+reset itself on ``hard_rst_ni`` (``rst_n`` of ``u_rst_sync``). While its vote is low
+the port drops both pending copies and takes no write into the port register, so a
+copy taken during the clear is dropped at the next edge and never reaches the SRAM.
+Each use drives one bit per copy, so an edge that sees the hard reset fall takes a
+whole operation or none. A load taken in the cycle the hard reset falls may be lost
+with the rest of the register file's state, and the sweep and scrubs go on reading
+until the store's own reset.
 
 ``status_o.round`` is the ``last`` bit of ``u_write_ctrl``, high for one cycle with
 the working-copy write of word ``Map.words`` - 1 from the decoded sweep read, four
@@ -1436,8 +1452,8 @@ Module                 Other ports
                        ``rsp_o``
 ``bz_trig_framer``     ``cmd_i``, ``cfg_i``, ``train_i``, ``trig_req_i``, ``throttle_i``,
                        ``trig_valid_o``, ``trig_first_o``, ``trig_data_o``, ``training_o``
-``bz_weight_store``    ``cfg_i``, ``enable_i``, ``ws_req_i``, ``ws_rsp_o``, ``status_o``,
-                       ``param_hit_i``, ``param_wr_o``
+``bz_weight_store``    ``hard_rst_ni``, ``cfg_i``, ``enable_i``, ``ws_req_i``, ``ws_rsp_o``,
+                       ``status_o``, ``param_hit_i``, ``param_wr_o``
 ``bz_latency_buffer``  ``grid_rst_ni``, ``read_rst_ni``, ``slot_i``, ``lb_wr_i``,
                        ``lb_meta_wr_i``, ``rd_req_i``, ``rd_rsp_o``
 ``bz_readout``         ``readout_rst_ni``, ``slot_i``, ``cmd_i``, ``cfg_i``, ``rd_req_o``,
