@@ -307,10 +307,10 @@ x'[r][c] = min(round_shift(max(y, 0), DEC_CONV_SHIFT), 255),
 with u, v = 0 to 2, signed 8-bit weights TW and one signed 16-bit bias TB. The sum
 fits in 22 bits signed.
 
-The reconstruction error compares the rebuilt grid with the slot's own activations
-a[c], the 8-bit values of step 4 of `Capture`_ for channel c = 8r + c':
+The reconstruction error compares the rebuilt grid with the slot's activations a'[c]
+after the dead-channel mask (`Dead-channel mask`_), for channel c = 8r + c':
 
-err = sum over the 64 channels of (a[c] - x'[c div 8][c mod 8])^2.
+err = sum over the 64 channels of (a'[c] - x'[c div 8][c mod 8])^2.
 
 It is at most 64 x 255^2 = 4,161,600 and is exact in 22 bits. The reconstruction bit
 t is set when err > RTHR[t], with RTHR[t] a 24-bit unsigned threshold.
@@ -599,7 +599,8 @@ the snapshot's high byte. The readback returns the corrected golden word, and
 PARAM_STATUS describes the readback register, so after a low-byte read of
 PARAM_DATA it describes the readback of the next address. A readback of an address
 outside 0 to 2,372 and 4,096 to 6,348 returns 0. A readback completes within 64 cycles, well inside one I2C byte.
-Readback is allowed in both states.
+Readback is allowed in both states. A load starts no readback, so a host writes
+PARAM_ADDR before it reads words back.
 
 After the high byte of PARAM_DATA, whether written or read, the register pointer
 returns to the low byte, so a single I2C transfer can stream any number of words.
@@ -1215,7 +1216,9 @@ phase 0 of that slot came before the reset, and a discarded accept or link reset
 counted in neither ACCEPTS nor LINK_RESETS.
 
 After the reset the grid locks to the first cycle with ``fe_valid_i`` and
-``fe_first_i`` both high, as after a hard reset. Slots are numbered from 0 again, with
+``fe_first_i`` both high, as after a hard reset. Inputs are taken again from the
+first cycle after the last reset cycle, which is cycle t+6 for a trip that did not wait
+(`Recoveries`_). Slots are numbered from 0 again, with
 crossing 0 and period 0, and ``trig_valid_o`` rises in cycle 32 of slot 0. The framer
 sends the training sequence from slot 0 on, as for a link reset acting at slot 0
 (`Training`_). These frames count in TRAINING_FRAMES and not in LINK_RESETS. Every
@@ -1337,7 +1340,9 @@ current pointer until the controller answers a byte with NACK. A repeated START 
 join a pointer write to a read. The target acknowledges its address and every
 written byte, and ignores transfers for other addresses. The pointer increments
 after every data byte, written or read, and wraps from 8'hFF to 8'h00, except that
-the high byte of PARAM_DATA returns it to the low byte.
+the high byte of PARAM_DATA returns it to the low byte. The register file takes a
+written byte 8 to 10 cycles after the falling SCL edge that ends its eighth bit. A
+glitch on that edge delays the take, because the filter restarts its count.
 
 Registers wider than 8 bits occupy two addresses, low byte first, except the
 histogram registers HIST_BIN0 to HIST_EXCLUDED, which occupy four. Writing the low
@@ -1388,11 +1393,12 @@ Address  Name              Access  Reset    Contents
                                             reads 0
 0x03     STATUS            RO      0x00     bit 0 locked, bit 1 run state, bit 2 run
                                             request pending, bit 3 throttle, bit 4
-                                            trigger training, bit 5 weight store busy
-                                            (a load, readback or priority scrub waiting
-                                            or in flight in either store), bit 6
-                                            decoder enabled, bit 7 DEC_SWEPT (see
-                                            `Decoder enable`_)
+                                            trigger training (the frame of the last
+                                            cycle-30 request is a training frame),
+                                            bit 5 weight store busy (a load, readback
+                                            or priority scrub waiting or in flight in
+                                            either store), bit 6 decoder enabled, bit 7
+                                            DEC_SWEPT (see `Decoder enable`_)
 0x04     STICKY0           W1C     0x00     sticky flags 7:0
 0x05     STICKY1           W1C     0x00     sticky flags 15:8
 0x06     ANOMALY_MODE      RW      0x00     bits 1:0 mode of anomaly bit 0, bits 3:2
@@ -1461,8 +1467,9 @@ States
 
 The block is in the configuration state after a hard reset. Writing CTRL with RUN
 set requests the run state, which is entered once neither weight store has a load or
-priority scrub waiting and, while the decoder is enabled, DEC_SWEPT is set. STATUS
-shows the request pending until then. Writing CTRL with RUN clear returns to the configuration state at once and cancels a pending
+priority scrub waiting and, while the decoder is enabled, DEC_SWEPT is set. When
+nothing waits, it begins one cycle after the register file takes the CTRL write.
+STATUS shows the request pending until then. Writing CTRL with RUN clear returns to the configuration state at once and cancels a pending
 request.
 
 In the configuration state loads and settings are accepted, golden single-bit
@@ -1503,7 +1510,12 @@ Event counters
 
 Each counter is 16 bits, saturates at 65,535, counts at most one event per cycle,
 and is cleared by a hard reset and by CTRL.CLEAR. A clear in the same cycle as an
-event wins.
+event wins. A counter and its sticky flag show an event at most 48 cycles after it,
+except where a count waits for the readout. BUFFER_CORRECTED and BUFFER_UNCORRECTABLE
+count a record when its trailer is loaded for output, which ``ro_ready_i`` can delay
+without limit. LOST_RECORDS counts the records owed at a readout recovery one per
+cycle from the first cycle after the reset, so the last of them can be later, and
+its sticky flag follows the first.
 
 =====  ======================  ===========================================================
 Index  Counter                 Counts
@@ -1519,7 +1531,8 @@ Index  Counter                 Counts
                                in the best-choice or super-cell unit counts only in a
                                cycle in which the encoder's copy of TRIG_PAYLOAD
                                selects that unit's payload
-6      SUSPECT_FRAMES          data frames sent with suspect set
+6      SUSPECT_FRAMES          data frames sent with suspect set (a frame replaced by a
+                               training frame is not counted)
 7      FC_CORRECTED            fast-command bytes with a corrected single error
 8      FC_UNCORRECTABLE        fast-command bytes with a double error
 9      FC_UNASSIGNED           fast-command bytes with an unassigned code
@@ -1690,8 +1703,10 @@ fast command and slot boundary                   a byte in phase 3 of slot s act
                                                  byte in phase 0 of slot s+1 acts at s+2
 counter event and CTRL.CLEAR                     the clear wins
 sticky set and write-1-to-clear                  the set wins
-run request and a load in the same transfer      the load is taken first, in the configuration
-                                                 state
+run request and a load or setting in the same    a load written before the request is taken
+transfer                                         first, in the configuration state, and a load
+                                                 or setting written after it is refused once
+                                                 the run state is in force
 events of both stores in one cycle               each store counts and logs its own, so
                                                  nothing is merged
 ANOMALY_MODE write and a run request             the request waits for DEC_SWEPT while the
@@ -1747,7 +1762,8 @@ reset can never corrupt a golden word. The datapath pipeline registers of the
 encoder, the decoder and the serializer, the working parameter words, the latency
 buffer and the derandomizer data are not reset. The trigger frame-word registers
 are triplicated with the control state and are reset with it. The golden copies keep
-their contents.
+their contents. A load that has not reached the golden SRAM when ``rst_ni`` falls is
+lost whole, and the host loads that word again.
 
 While ``rst_ni`` is low and until the block leaves reset, ``trig_valid_o``,
 ``ro_valid_o``, ``cal_pulse_o`` and ``sda_oe_o`` are low and no input is taken.

@@ -304,13 +304,13 @@ Design weaknesses
        request a cycle earlier. The testbench knows the cycle of a register write only
        within the I2C transfer and resolves the swap's slot from HIST_LAST_CROSSING,
        which it checks to be one of the possible slots.
-   * - Cycle of a register write not specified
-     - The specification does not give the cycle in which the register file takes a
-       write relative to the I2C bus, so the testbench keeps every slot boundary from
-       the last data bit to 32 cycles after the transfer as a candidate for a host swap
-       or a HIST_SETUP change and resolves it from the next read of HIST_SEQ and the
-       latched values. Only one such command may be unresolved at a time, and the
-       crossing numbers must differ across the window.
+   * - Cycle of a register write not modelled
+     - The testbench's model does not use the cycle in which the register file takes a
+       written byte. It keeps every slot boundary from the last data bit to 32 cycles
+       after the transfer as a candidate for a host swap or a HIST_SETUP change and
+       resolves it from the next read of HIST_SEQ and the latched values. Only one such
+       command may be unresolved at a time, and the crossing numbers must differ across
+       the window.
    * - Watchdog assertions in simulation only
      - The assertions at the end of ``bz_watchdog``, ``bz_accept_ctrl`` and ``bz_top``
        run in simulation only. ``make formal-watchdog`` proves its own properties of
