@@ -92,7 +92,10 @@ A unit that keeps state outside its scope takes the hard reset on ``rst_ni`` as 
 the timing unit for SNAP_CROSSING and SNAP_PERIOD, the buffer for its cut flag, and the
 readout for the event number, the count of records owed and the lost-record queue.
 Both operands of every AND are flop outputs, so a recovery asserts and releases on a
-clock edge, and only a hard reset asserts asynchronously. An upset of one line flop
+clock edge, and only a hard reset asserts asynchronously. The hard reset also sets the
+line flops asynchronously, so a store recovery under way when ``rst_ni`` falls releases
+off the edge for the one or two cycles before ``u_rst_sync_store`` asserts. The store's
+port then takes no write, because it sees the hard reset on ``hard_rst_ni``. An upset of one line flop
 lowers one copy for one cycle, which resets copy k of the unit's ``bz_tmr_reg``
 registers only, and the vote repairs them at the next edge. Its ``bz_rst_vote``
 ignores it.
@@ -433,7 +436,10 @@ copy taken during the clear is dropped at the next edge and never reaches the SR
 Each use drives one bit per copy, so an edge that sees the hard reset fall takes a
 whole operation or none. A load taken in the cycle the hard reset falls may be lost
 with the rest of the register file's state, and the sweep and scrubs go on reading
-until the store's own reset.
+until the store's own reset. The live request still reaches the write-back's cancel
+through the check for a load of the same word, which cannot split a capture because
+the register file presents loads only in the configuration state, where the
+registered run state has already cancelled every write-back.
 
 ``status_o.round`` is the ``last`` bit of ``u_write_ctrl``, high for one cycle with
 the working-copy write of word ``Map.words`` - 1 from the decoded sweep read, four

@@ -1762,8 +1762,10 @@ reset can never corrupt a golden word. The datapath pipeline registers of the
 encoder, the decoder and the serializer, the working parameter words, the latency
 buffer and the derandomizer data are not reset. The trigger frame-word registers
 are triplicated with the control state and are reset with it. The golden copies keep
-their contents. A load that has not reached the golden SRAM when ``rst_ni`` falls is
-lost whole, and the host loads that word again.
+their contents. A load that the weight store has not yet moved into its port register
+when ``rst_ni`` falls is lost whole, and the host loads that word again. ``rst_ni``
+must stay low for at least two cycles of ``clk_i``, because the weight stores see it
+only on clock edges.
 
 While ``rst_ni`` is low and until the block leaves reset, ``trig_valid_o``,
 ``ro_valid_o``, ``cal_pulse_o`` and ``sda_oe_o`` are low and no input is taken.
