@@ -131,6 +131,7 @@ module bz_store_port
   logic grant_sweep;
   logic port_load;
   logic write_back_cancel;
+  logic write_back_held;
   logic write_back_fill;
 
   data_t write_word;
@@ -143,20 +144,27 @@ module bz_store_port
   logic read_good;
   logic read_bad;
 
-  // a load of the same word at request, pending or port stage
+  // a load of the same word at pending or port stage, and also at request stage
+  function automatic logic load_held(input addr_t addr);
+    return (load_q.valid && load_q.addr == addr) || (port_load && port_data_q.addr == addr);
+  endfunction
+
   function automatic logic load_covers(input addr_t addr);
-    return (load_req_i && req_addr_i == addr) || (load_q.valid && load_q.addr == addr) ||
-        (port_load && port_data_q.addr == addr);
+    return (load_req_i && req_addr_i == addr) || load_held(addr);
   endfunction
 
   assign port_load = port_ctrl_q.req && port_ctrl_q.kind == OpLoad;
 
-  // port arbitration, only loads and readbacks while disabled
+  // Port arbitration, only loads and readbacks while disabled. The grant of a write-back
+  // reads registers only, because the request can clear in mid-cycle with a hard reset
+  // and must not split a port capture. A load still at request stage only clears the
+  // slot, because it reaches the array after a write-back granted in the same cycle.
   assign write_back_cancel = !run_i || !enable_i || load_covers(write_back_q.addr);
+  assign write_back_held = !run_i || !enable_i || load_held(write_back_q.addr);
   assign grant_load = load_q.valid && slow_ok_i;
   assign grant_readback = !grant_load && readback_q.valid && slow_ok_i;
   assign grant_write_back = !grant_load && !grant_readback && write_back_q.valid &&
-      !write_back_cancel && scrub_ok_i;
+      !write_back_held && scrub_ok_i;
   assign grant_scrub = !grant_load && !grant_readback && !grant_write_back &&
       scrub_valid_i && scrub_ok_i && enable_i;
   assign grant_sweep = !grant_load && !grant_readback && !grant_write_back && !grant_scrub &&
