@@ -19,7 +19,7 @@ module tb_store_bench
   localparam int unsigned LastAddr = Words - 1;
   // test_priority's words, past the scrub share's reports and the reserve's readbacks
   localparam int unsigned PriorityBase = Words - 220;
-  localparam int unsigned TestCount = EnableReset ? 4 : 19;
+  localparam int unsigned TestCount = EnableReset ? 6 : 22;
   localparam int unsigned ReadbackLimit = 64;
   localparam int unsigned CycleLimit = 400000;
 
@@ -1411,6 +1411,301 @@ module tb_store_bench
     tests_run++;
   endtask
 
+  // A write-back is pending in the run state and the run bit falls in the cycle before the
+  // edge that grants it. The port must take at that edge the operation its register inputs
+  // held before the fall: one that follows the new run value would, under clock skew, let
+  // one capture mix the write enable of the old value with the address of the new one.
+  task automatic test_run_split();
+    addr_t a;
+    code_t clean;
+    int unsigned waited;
+    logic [$bits(dut.u_port.port_ctrl_d)-1:0] ctrl_before;
+    logic [$bits(dut.u_port.port_data_d)-1:0] data_before;
+    set_run(1'b1);
+    tick(2);
+    @(negedge clk);
+    a = addr_t'((32'(dut.u_sweep.sweep_o) + 8) % Words);
+    clean = dut.u_golden.mem[a];
+    check(clean == encode(model[a]), $sformatf("stimulus: word %0d not clean", a));
+    dut.u_golden.mem[a] = clean ^ 22'h000010;
+
+    // the cycle before the grant edge
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!dut.u_port.grant_write_back && waited < 100);
+    check(dut.u_port.grant_write_back && dut.u_port.port_ctrl_d.we &&
+              dut.u_port.port_data_d.addr == a && dut.u_port.port_data_d.wdata == clean,
+          $sformatf("stimulus: write-back of %0d not granted", a));
+    ctrl_before = dut.u_port.port_ctrl_d;
+    data_before = dut.u_port.port_data_d;
+    cfg.run = 1'b0;
+
+    @(posedge clk);
+    @(negedge clk);
+    check(dut.u_port.port_ctrl_q == ctrl_before && dut.u_port.port_data_q == data_before,
+          $sformatf(
+          "run falling before the edge changed the port operation: req %0b we %0b word %0d %h in place of the write-back of %0d",
+          dut.u_golden.req_i, dut.u_golden.we_i, dut.u_golden.addr_i, dut.u_golden.wdata_i, a));
+    tick(3);
+    @(negedge clk);
+    check(dut.u_golden.mem[a] == clean, $sformatf("write-back of %0d granted and lost", a));
+    dut.u_golden.mem[a] = clean;
+    tests_run++;
+  endtask
+
+  // A load of a word at request stage in the cycle in which the word's write-back would be
+  // granted. The request is cleared in mid-cycle as a hard reset clears slow control, with
+  // the store's hard reset still high, and the port must take at the next edge what its
+  // register inputs held before. Kept instead, the request must reach the array after the
+  // write-back.
+  task automatic test_request_split();
+    for (int keep = 0; keep < 2; keep++) begin
+      addr_t a;
+      data_t value;
+      code_t clean;
+      int unsigned waited;
+      int unsigned from;
+      int unsigned write_back_cycle;
+      int unsigned load_cycle;
+      bit other_write;
+      logic we_before;
+      addr_t addr_before;
+      logic [$bits(dut.u_port.port_ctrl_d)-1:0] ctrl_before;
+      logic [$bits(dut.u_port.port_data_d)-1:0] data_before;
+      set_run(1'b1);
+      tick(2);
+      @(negedge clk);
+      a = addr_t'((32'(dut.u_sweep.sweep_o) + 8) % Words);
+      value = ~model[a];
+      clean = dut.u_golden.mem[a];
+      check(clean == encode(model[a]), $sformatf("stimulus: word %0d not clean", a));
+      dut.u_golden.mem[a] = clean ^ 22'h000100;
+      from = cycle;
+
+      // the edge that fills the write-back slot
+      waited = 0;
+      while (!(dut.u_port.write_back_fill && dut.u_port.decode_q.addr == a) && waited < 100) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(waited < 100, $sformatf("stimulus: no write-back of %0d", a));
+      @(posedge clk);
+      ws_req <= '{valid: 1'b1, write: 1'b1, addr: a, data: value};
+
+      // the grant cycle
+      @(negedge clk);
+      check(dut.u_port.write_back_q.valid && dut.u_port.write_back_q.addr == a &&
+                dut.u_port.write_back_q.data == model[a] && dut.u_port.load_req_i &&
+                dut.u_port.req_addr_i == a && !dut.u_port.load_q.valid &&
+                !dut.u_port.port_load && !dut.u_port.readback_q.valid &&
+                dut.u_port.scrub_ok_i && dut.u_port.hard_rst_ni,
+            $sformatf("stimulus: write-back of %0d not pending beside its load", a));
+      ctrl_before = dut.u_port.port_ctrl_d;
+      data_before = dut.u_port.port_data_d;
+      we_before = dut.u_port.port_ctrl_d.we;
+      addr_before = dut.u_port.port_data_d.addr;
+      if (keep == 0) ws_req = '0;
+
+      @(posedge clk);
+      ws_req <= '0;
+      @(negedge clk);
+      check(dut.u_port.port_ctrl_q == ctrl_before && dut.u_port.port_data_q == data_before,
+            $sformatf(
+            "request %0s before the edge changed the port operation: req %0b we %0b word %0d %h in place of we %0b word %0d",
+            keep != 0 ? "kept" : "cleared", dut.u_golden.req_i, dut.u_golden.we_i,
+            dut.u_golden.addr_i, dut.u_golden.wdata_i, we_before, addr_before));
+
+      // a cleared request is not copied, so it comes again
+      if (keep == 0) begin
+        check(!dut.u_port.load_q.valid, $sformatf("cleared load of %0d copied", a));
+        send_load(a, value);
+      end
+      model[a] = value;
+      tick(10);
+      @(negedge clk);
+      check(dut.u_golden.mem[a] == encode(value), $sformatf(
+            "%0s request: golden word %0d %h after the load, expected %h",
+            keep != 0 ? "kept" : "cleared", a, dut.u_golden.mem[a], encode(value)));
+
+      write_back_cycle = 0;
+      load_cycle = 0;
+      other_write = 1'b0;
+      foreach (port_ops[i]) begin
+        if (port_ops[i].we && port_ops[i].addr == a && port_ops[i].cycle >= from) begin
+          if (port_ops[i].wdata == clean && load_cycle == 0) write_back_cycle = port_ops[i].cycle;
+          else if (port_ops[i].wdata == encode(value)) load_cycle = port_ops[i].cycle;
+          else other_write = 1'b1;
+        end
+      end
+      check(!other_write, $sformatf("word %0d written out of order or with another word", a));
+      check(load_cycle != 0, $sformatf("load of %0d not written", a));
+      if (keep != 0) begin
+        check(write_back_cycle != 0 && write_back_cycle < load_cycle, $sformatf(
+              "write-back of %0d not written ahead of the load kept beside it", a));
+      end
+      set_run(1'b0);
+    end
+    tests_run++;
+  endtask
+
+  // A reset that falls in the setup window of the edge at which the store first copies a
+  // load: the hard reset clears slow control asynchronously, so that edge sees the request
+  // torn, with some bits already zero. The request is presented torn for the whole cycle
+  // before that edge, and all zero after it. The hard reset is seen either from that edge
+  // on or from the next one, and the store's own reset falls one or two edges later.
+  task automatic test_hard_reset_tear();
+    localparam addr_t Addrs[8] = '{12'h6b5, 12'h3de, 12'h7f3, 12'h2eb, 12'h5ce, 12'h1f7,
+                                   12'h4bd, 12'h77e};
+    localparam addr_t AddrKeep[8] = '{12'hf0f, 12'hfcf, 12'h3ff, 12'hf3c, 12'hff0, 12'h0f7,
+                                      12'hbbb, 12'hedd};
+    localparam data_t DataKeep[8] = '{16'hf0f0, 16'h0ff0, 16'haaaa, 16'h3c3c, 16'h5555,
+                                      16'hff00, 16'h00ff, 16'hc3c3};
+    code_t snapshot[GoldenWords];
+    for (int step = 0; step < 8; step++) begin
+      // cleared bits: 0 address, 1 data, 2 both, 3 all but valid and write
+      int unsigned kind;
+      bit early;
+      int unsigned store_delay;
+      int store_shift;
+      addr_t a;
+      data_t value;
+      bz_ws_req_t torn;
+      int unsigned from;
+      bit changed;
+      kind = step % 4;
+      early = step >= 6;
+      store_delay = 1 + step % 2;
+      store_shift = step % 3 - 1;
+      a = Addrs[step];
+      value = ~model[a] | ~DataKeep[step];
+      torn = '{valid: 1'b1, write: 1'b1, addr: a, data: value};
+      if (kind == 0 || kind == 2) torn.addr = a & AddrKeep[step];
+      if (kind == 1 || kind == 2) torn.data = value & DataKeep[step];
+      if (kind == 3) begin
+        torn.addr = '0;
+        torn.data = '0;
+      end
+      check((torn.addr != a) == (kind != 1) && (torn.data != value) == (kind != 0),
+            $sformatf("stimulus: torn request %0d not torn as intended", step));
+
+      tick(10 + $urandom % 10);
+      @(negedge clk);
+      foreach (snapshot[i]) snapshot[i] = dut.u_golden.mem[i];
+      check(snapshot[torn.addr] != encode(torn.data), $sformatf(
+            "stimulus: torn word %0d already in the golden copy", step));
+      from = cycle;
+
+      // cycle n: torn request, and in the early case the hard reset
+      @(posedge clk);
+      ws_req <= torn;
+      if (early) hard_rst_n <= 3'b000;
+      @(negedge clk);
+      check(dut.u_port.load_req_i && !dut.u_port.load_q.valid && !dut.u_port.grant_load,
+            $sformatf("stimulus: torn request %0d would not be copied at the next edge", step));
+
+      // the capture edge
+      @(posedge clk);
+      ws_req <= '0;
+      hard_rst_n <= 3'b000;
+      @(negedge clk);
+      if (early) begin
+        check(!dut.u_port.load_q.valid, $sformatf(
+              "torn request %0d copied at an edge that saw the hard reset", step));
+      end else begin
+        check(dut.u_port.load_q.valid && dut.u_port.load_q.addr == torn.addr &&
+                  dut.u_port.load_q.data == torn.data && dut.u_port.grant_load, $sformatf(
+              "stimulus: torn request %0d not copied and granted", step));
+      end
+
+      // store reset, held, then released around the hard reset's release
+      repeat (store_delay) @(posedge clk);
+      rst_n <= 3'b000;
+      tick(4 - store_delay);
+      if (store_shift < 0) begin
+        rst_n <= 3'b111;
+        @(posedge clk);
+        hard_rst_n <= 3'b111;
+      end else if (store_shift == 0) begin
+        rst_n <= 3'b111;
+        hard_rst_n <= 3'b111;
+      end else begin
+        hard_rst_n <= 3'b111;
+        @(posedge clk);
+        rst_n <= 3'b111;
+      end
+      tick(20);
+      @(negedge clk);
+
+      changed = 1'b0;
+      foreach (snapshot[i]) begin
+        if (dut.u_golden.mem[i] != snapshot[i]) begin
+          changed = 1'b1;
+          if (errors < 40) $display("%s: torn request %0d changed word %0d: %h, was %h", Name,
+                                    step, i, dut.u_golden.mem[i], snapshot[i]);
+        end
+      end
+      check(!changed, $sformatf(
+            "torn request %0d (bits %0d, %0s hard reset, store reset after %0d, release %0d) changed the golden copy",
+            step, kind, early ? "early" : "late", store_delay, store_shift));
+      check(count_port(torn.addr, 1'b1, from, cycle) == 0, $sformatf(
+            "torn request %0d written to the array", step));
+      foreach (snapshot[i]) dut.u_golden.mem[i] = snapshot[i];
+    end
+
+    // A reset pulse shorter than a cycle, which the store's synchronizer can miss, with the
+    // round's budget spent, so that a torn copy is neither granted nor cleared by the
+    // store's reset before the hard reset is released.
+    if (!EnableReset) begin
+      addr_t a;
+      data_t value;
+      data_t data;
+      logic uncorrectable;
+      int unsigned latency;
+      bz_ws_req_t torn;
+      int unsigned from;
+      bit changed;
+      a = 12'h5b3;
+      value = ~model[a] | 16'hf0f0;
+      torn = '{valid: 1'b1, write: 1'b1, addr: a & 12'hf3f, data: value & 16'h0f0f};
+
+      // the last reset restarted the round, so the budget is spent well before the wrap
+      for (int i = 0; i < ScrubShare; i++) hit_fifo.push_back(addr_t'(1700 + i));
+      tick(ScrubShare + 10);
+      for (int i = 0; i < ScrubReserve; i++) begin
+        readback(addr_t'(2000 + i), data, uncorrectable, latency);
+      end
+      @(negedge clk);
+      foreach (snapshot[i]) snapshot[i] = dut.u_golden.mem[i];
+      check(torn.addr != a && snapshot[torn.addr] != encode(torn.data),
+            "stimulus: short reset's request not torn");
+      from = cycle;
+      @(posedge clk);
+      ws_req <= torn;
+      @(negedge clk);
+      check(dut.u_port.load_req_i && !dut.u_port.load_q.valid && !dut.u_port.slow_ok_i,
+            "stimulus: short reset's request not met with a spent budget");
+      @(posedge clk);
+      ws_req <= '0;
+      hard_rst_n <= 3'b000;
+      @(negedge clk);
+      check(dut.u_port.load_q.valid && dut.u_port.load_q.addr == torn.addr &&
+                !dut.u_port.slow_ok_i, "stimulus: short reset's torn request not copied and held");
+      tick(2);
+      hard_rst_n <= 3'b111;
+      wait_sweep_read('0);
+      tick(10);
+      @(negedge clk);
+      changed = 1'b0;
+      foreach (snapshot[i]) if (dut.u_golden.mem[i] != snapshot[i]) changed = 1'b1;
+      check(!changed, "torn request met by a short reset changed the golden copy");
+      check(count_port(torn.addr, 1'b1, from, cycle) == 0,
+            "torn request met by a short reset written to the array");
+    end
+    tests_run++;
+  endtask
+
   initial begin
     void'($urandom(Decoder ? 32'd2027 : EnableReset ? 32'd2028 : 32'd2026));
 
@@ -1443,6 +1738,9 @@ module tb_store_bench
     test_round();
     test_reset_mid_sweep();
     test_load_across_reset();
+    test_run_split();
+    if (!EnableReset) test_request_split();
+    test_hard_reset_tear();
 
     $display("%s: worst readback latency %0d cycles", Name, worst_latency);
     $display("%s: %0d tests, %0d checks, %0d errors, %0d cycles", Name, tests_run, checks, errors,
