@@ -436,10 +436,14 @@ copy taken during the clear is dropped at the next edge and never reaches the SR
 Each use drives one bit per copy, so an edge that sees the hard reset fall takes a
 whole operation or none. A load taken in the cycle the hard reset falls may be lost
 with the rest of the register file's state, and the sweep and scrubs go on reading
-until the store's own reset. The live request still reaches the write-back's cancel
-through the check for a load of the same word, which cannot split a capture because
-the register file presents loads only in the configuration state, where the
-registered run state has already cancelled every write-back.
+until the store's own reset. The grant of a write-back reads registers only, and a
+load of the same word still at request stage clears the write-back slot without
+holding back a grant in the same cycle, because the load reaches the array after it.
+The live request still reaches the slot's fill and the queue's choice of a scrub.
+Neither decides a write: the register file presents loads only in the configuration
+state, where the registered run state keeps the slot empty, and a slot or scrub taken
+while a hard reset clears the request is cancelled once the run copy falls, while the
+port takes no write.
 
 ``status_o.round`` is the ``last`` bit of ``u_write_ctrl``, high for one cycle with
 the working-copy write of word ``Map.words`` - 1 from the decoded sweep read, four
