@@ -143,9 +143,14 @@ Cases of the second review
        another address with clean SECDED.
      - high
      - The weight store's reset also asserts on a clock edge, so the SRAM is
-       deselected on an edge before the logic feeding it is reset.
+       deselected on an edge before the logic feeding it is reset. The register file
+       feeding the store is reset asynchronously, so the store also takes the hard
+       reset, drops a request copied while it clears and takes no write meanwhile, and
+       its port choices read only registers, with the run state registered.
      - ``unit-store`` (reset in mid-traffic with a load in flight, golden contents
-       checked)
+       checked; a request torn at the copy edge with the store's reset one or two edges
+       later and a reset too short for the store, golden contents checked; run and the
+       request cleared in mid-cycle before a grant, port capture checked)
    * - S3
      - A sweep read of golden word A, which holds a double error, is in flight when a
        load of A clears its bad mark. The stale uncorrectable result marks A again and
