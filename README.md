@@ -258,6 +258,7 @@ on the watchdog revision's, which this revision changes only as described here.
 | latency, word 3 to trigger word 0 | 32 cycles on every frame of every top-level test, in every anomaly mode and in 17 layer shapes (54,927 frames in `top-shape_latency`) and with six dead-channel masks, the whole grid masked among them (39,419 frames in `top-mask_latency`), and on the half link in three formats (17,414 frames in `top-half_latency`, each in cycles 32 to 35 of its slot) | 32 cycles, every frame | `make top-latency`, `make top-sustained`, `make top-dec_latency`, `make top-shape_latency`, `make top-mask_latency`, `make top-half_latency` |
 | throughput | one frame per slot over 5,000 slots in distance mode and 5,200 slots in the reconstruction, either and both modes, over at least 2,000 slots in each of six shapes, over 2,000 slots with each of five masks in the reset shape and at stride 1, and over 2,011 to 2,031 slots in each of three half-link formats (16 latents of 2 bits, 5 of 6 bits, 8 of 4 bits at stride 1), none lost | one frame per slot | `make top-sustained`, `make top-dec_latency`, `make top-shape_latency`, `make top-mask_latency`, `make top-half_latency` |
 | scrub round, word 0 to word 0 | at most 2,560 cycles in both stores, proved for every input sequence with the store enabled | at most 2,560 cycles | `make formal-scrub`, `make formal-scrub_decoder`, `make unit-store` |
+| golden words through a hard reset | a request torn by the clear at the edge that copies it, in eight cases in each of the three store benches (four masks of cleared bits, the store's reset one or two edges after that edge, three release orders) and a reset too short for the store's synchronizer in two: no golden word changed and no write of the torn address; run or the request cleared in mid-cycle before a write-back's grant changed no port capture | no golden word changed except by a load completed before the reset | `make unit-store` |
 | random single upsets, CI seed | 800 upsets with the decoder enabled (374 in flops, 426 in SRAM) over 111,747 flop bits in 12,850 registers and 331,520 SRAM bits, 146 of them in the decoder and 93 in its store: no unflagged frame or record in 46,658 frames and 9,357 records, no trigger frame failing CRC-8, 32 cycles on every frame, all 269 upset parameter words repaired (137 of them decoder words), the slowest in 2,250 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
 | random single upsets, four seeds | revision before the super cells (`make campaign-long` now runs six seeds and was not run on this revision): 6,000 upsets with the decoder enabled and every watchdog monitor on, 1,500 on each of seeds 101 to 104: seed 101 the latents on the half link (16 of 2 bits), 102 the best-choice list on the full link with 18 channels masked (DEAD_MASK 0x910420881D08428B), 103 the latents on the full link in the shape 0x0371 (stride 1, two filters, eight latents, four decoder filters), 104 the list on the half link in that shape and mask; no unflagged frame or record (0 escapes) in 452,252 trigger frames and 70,283 records, no trigger frame failing CRC-8, all 2,079 upset parameter words repaired (665 of them words that the shape does not read), the slowest in 2,381 cycles, SEFI_RECOVERIES 0 and I2C_TIMEOUTS 0 on every seed; run on the testbench before its clock started low, where seed 104 shows the five watchdog line assertions at time 0 that this revision's clock fix removes, and one weight-bank assertion that an upset makes | as above | `make campaign-long` |
 | decoder words and datapath registers upset | 13 working words (EW, EB, TW, TB and all four RTHR words) and 240 decoder datapath registers upset with the decoder enabled: every one of 38 frames that read a failing word flagged, every word repaired in at most 14 cycles, 239 of the register upsets hit parity, each with a flagged frame, and the test requires a hit for every flagged frame and a flag for every hit; a golden single and double error in the decoder store counted in DEC_GOLDEN_CORRECTED and DEC_GOLDEN_UNCORRECTABLE and logged in DEC_BAD_ADDR with the encoder counters unchanged; the same upsets with the decoder disabled flag and count nothing | every frame that used a failing word or register flagged, the word repaired within 2,560 cycles, nothing flagged or counted with the decoder disabled | `make top-dec_param_upset` |
