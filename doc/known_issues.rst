@@ -15,12 +15,19 @@ Targets and sign-off
      - Figure and state
    * - Timing of the whole design not shown after placement
      - ``make pnr`` routes single blocks and slices with positive setup and hold slack
-       at both corners. The full design, 1,139,339 cells of which 21 are SRAM macros
-       (``make synth``), has not been placed, so the wires between units and between
-       the 16 dense slices are timed only without wires by ``make synth`` (+4.70 ns
-       setup before placement, in a capture lane, and -0.61 ns hold before the clock
-       tree). The recovery lines run from the watchdog to every unit of their scope and
-       are timed the same way. The histogram's host read runs from the register file's
+       at both corners. The full design, 1,160,369 cells of which 21 are SRAM macros
+       (``make synth`` on this revision), has not been placed, so the wires between
+       units and between the 16 dense slices are timed only without wires by
+       ``make synth`` (+4.54 ns setup before placement, in a capture lane, and -0.61 ns
+       hold before the clock tree, at the SRAM data inputs). The release of the hard
+       reset from its synchronizers and of the watchdog's recovery lines through the
+       gates of ``bz_top`` is timed the same way, after ``repair_design`` has buffered
+       the 3,501 reset nets to at most 8 loads each. Each of the 23,991 clear pins they
+       reach has a recovery and a removal check, with +13.71 ns recovery slack (the
+       store reset into the decoder's weight store) and +0.74 ns removal slack (the
+       I2C recovery line into the I2C target). The clock is ideal in these figures, so
+       the skew of a clock tree, which the removal check depends on, is not in them.
+       The histogram's host read runs from the register file's
        bus address through the frozen-word select back into the register file in one
        cycle. ``make pnr PNR_BLOCK=bz_score_hist`` budgets the word input as a register
        output and leaves +0.27 ns on that path at the slow corner, and the register
@@ -55,8 +62,8 @@ Targets and sign-off
        +0.283 ns. The error stage, the scorer, the activation delay, the convolution's
        filter unit, the dense latent and the transposed-convolution filter were laid out
        on the layer-shape RTL, which this revision does not change in those units. The
-       capture lane, the mask stage and the histogram were laid out on earlier
-       revisions, the watchdog on the watchdog revision, the framer and the latency
+       capture lane and the histogram were laid out on earlier revisions, the mask stage
+       on this one, the watchdog on the watchdog revision, the framer and the latency
        buffer (hold +0.28 ns) on the best-choice revision, and the best-choice unit,
        with its merge in ``bz_best_merge``, and the super-cell unit on this one. The
        framer was not laid out again with the two-bit payload.
@@ -67,13 +74,12 @@ Targets and sign-off
        rather than loaded over I2C, only the settings of the case set and CTRL are
        written and STATUS is read over I2C, and the readout link, fast commands,
        upsets, the histogram's registers and the watchdog's recoveries are not
-       exercised at gate level. On this revision's netlist the reset check passed. The
-       plain set of 200 frames and the half-link set ``half_w2k16`` (80 frames) passed
-       on the netlist of the revision before the super cells. The super-cell sets
-       ``super_full`` and ``super_half`` were started on this revision's netlist beside
-       two landing checks and stopped, ``super_half`` killed for lack of memory while
-       Icarus compiled the netlist, so no super-cell frame has been compared at gate
-       level. ``make gate-rtl`` passes both sets on the RTL.
+       exercised at gate level. On this revision's netlist the reset check and the
+       plain set of 200 frames passed. The half-link set ``half_w2k16`` (80 frames)
+       passed on the netlist of the revision before the super cells. The super-cell
+       sets ``super_full`` and ``super_half`` have not been run to their end on any
+       netlist, so no super-cell frame has been compared at gate level.
+       ``make gate-rtl`` passes both sets on the RTL.
    * - Top-level tests on seeds 2 to 6 not run on this revision
      - ``make seeds SEEDS="2 3 4 5 6"`` was not run whole. On the revision before the
        super cells every top-level test of ``make ci`` and ``make top-long`` passed on
@@ -99,26 +105,19 @@ Targets and sign-off
        seed 2 with ``+CAMPAIGN_HALF`` (800 upsets each, 0 escapes).
    * - ``make ci`` processor time and the two-core run
      - The per-landing check must stay within 12,000 s of processor time summed over the
-       targets of ``make ci`` and end in under 100 minutes on two cores. This revision
-       builds the top-level testbench once, counting cover points and the lines of
-       ``rtl/top`` only, runs every top-level test from it, moves the two I2C monitor
-       tests to ``make top-long`` and keeps long loops rolled in five unit benches.
-       ``.ci/run`` from a clean clone with an empty HOME took 11,157 s on eight cores
-       shared with other builds, on the same tree except that three refusal tests still
-       expected VERSION 0x08 (they ran to their end and failed, and with them the cover
-       report). The run of the final tree passed 221 of 221 targets in 84 minutes on six
-       cores but summed 18,905 s, 4,798 s of it system time: the machine ran short of
-       memory while the top-level testbench compiled beside three gate-level runs and a
-       second landing check, and the build took 3,811 s against 928 s, the unit tests
-       2,792 s against 1,193 s. The figure of an unloaded machine is therefore near
-       11,200 s, within the budget, but the passing run does not show it. A ``.ci/run``
-       restricted to two cores (``taskset -c 0,1``) was started and stopped in its
-       top-level build to leave the cores to the other run, so the two-core time is not
-       measured. At 11,200 s it cannot be under 93 minutes. A testbench change that
-       moves every write of design state into processes of their own, so that Verilator
-       no longer evaluates most of the design in its active region, cut the top-level
-       tests' processor time by 20 % (90 tests, identical logs), and is not yet in the
-       tree.
+       targets of ``make ci`` and end in under 100 minutes on two cores. On this
+       revision ``.ci/run`` from a clean clone with an empty HOME passed 221 of 221
+       targets twice, summing 22,174 s and 23,149 s, both on eight cores shared with a
+       whole-design synthesis and timing, a layout and two gate-level simulations. Every
+       group took about twice its figure of the revision before (the top-level build
+       1,846 s against 928 s, the unit tests 2,191 s against 1,193 s), which measured
+       11,157 s on a less loaded machine. This revision adds three store bench tests,
+       about 5 s to each run of ``unit-store`` and its mutants. The budget is therefore
+       missed as measured, and no run on an idle machine or restricted to two cores was
+       made. A testbench change that moves every write of design state into processes
+       of their own, so that Verilator no longer evaluates most of the design in its
+       active region, cut the top-level tests' processor time by 20 % (90 tests,
+       identical logs), and is not in the tree.
    * - Tests outside ``make ci``
      - ``make top-long`` runs ``full_load_enc1`` to ``enc3`` and ``full_load_dec1`` to
        ``dec3`` (``dv/top/tests_long.list``), each about 260 s of processor time,

@@ -184,7 +184,7 @@ with NumPy, onnx and onnxruntime, and `PDK_ROOT` pointing at a PDK tree with
 | `make accuracy` | latents of the RTL against the floating-point network |
 | `make top-full_load_enc0` to `enc3`, `make top-full_load_dec0` to `dec3` | every parameter word of both stores loaded and read back over I2C at 1 Mbit/s, split by address range into eight tests that run side by side; `make ci` runs parts 0 and `make top-long` the others |
 | `make mutant-<id>`, `make mutants` | one-line RTL faults against the tests that should catch them (`dv/mutants`) |
-| `make synth` | synthesis to SG13G2 cells mapped for delay at 64 MHz, the triplication check, design-rule repair and pre-placement timing per unit (OpenROAD); `SYNTH_TOP=<unit>` times one unit alone |
+| `make synth` | synthesis to SG13G2 cells mapped for delay at 64 MHz, the triplication check, design-rule repair and pre-placement timing (OpenROAD) of the setup paths per unit and of recovery and removal on every clear pin behind the reset synchronizers and the watchdog; fails on negative setup, recovery or removal slack; `SYNTH_TOP=<unit>` times one unit alone |
 | `make gate` | the netlist of `make synth` in Icarus from X with the project's SRAM models: control outputs known after reset (`GATE_ARGS=+RESET_ONLY`), or the four shifts and the run request over I2C at 1 Mbit/s and the 200 NumPy frames of `dv/tests/cases` compared on the trigger link (`GATE_ARGS=+FRAMES=<n>` takes fewer, `+MASK_SET=<mask>` runs one mask group of the NumPy mask set named by `+MASK_CASES=<set>`, `mask` when not given, with its settings and DEAD_MASK written over I2C, `+FORMAT_SET=<set>` one of the NumPy format sets with its SHAPE written over I2C); `GATE_NETLIST` names another netlist |
 | `make gate-rtl` | the testbench of `make gate` on the RTL in Verilator, to check the testbench itself |
 | `make pnr` | place and route of single blocks with the OpenROAD flow, `PNR_BLOCK` picks them |
@@ -293,16 +293,17 @@ on the watchdog revision's, which this revision changes only as described here.
 | line and branch coverage of the RTL | 96.7% of Verilator's points (1,187 of 1,228): the units' lines from every unit test and the lines of `rtl/top` from the 91 top-level tests of `dv/top/tests.list`, whose build counts no other line (`TOP_COVERAGE=points`); 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
 | cover points of the test plan | 504 of 509 hit over every unit test and every top-level test of `make ci`, none of the 499 points named in `doc/test_plan.rst` missing from the data, the 39 points of the super-cell payload among them; the 5 points of the I2C watchdog tests, which run in `make top-long`, listed in `dv/coverage_outside.txt` and not counted | every point hit | `make ci` (coverage-report) |
 | mutants killed | 96 of 97 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; M103 to M111 drawn over the super-cell unit, the encoder's select and the register file's refusal, and M94, M95 and M100 left the table with their lines | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| `make ci` run time | from a clean clone with an empty HOME: 221 of 221 targets passed in 84 minutes on six cores of a machine that ran short of memory during the top-level build, with 18,905 s of processor time summed over the targets (the build 3,811 s, the unit tests 2,792 s, the top-level tests 6,822 s, the mutants 5,284 s; 4,798 s of the whole were system time); the same targets from the same tree, except that three refusal tests still expected VERSION 0x08, took 11,157 s on eight cores shared with other builds (the build 928 s, the unit tests 1,193 s, the top-level tests 4,997 s, the mutants 3,840 s); a run restricted to two cores was started and stopped before its end (`doc/known_issues.rst`) | at most 12,000 s of processor time, under 100 minutes on two cores | `.ci/run` |
+| `make ci` run time | this revision, from a clean clone with an empty HOME: 221 of 221 targets passed twice, in 81 and 63 minutes on eight cores shared with a whole-design synthesis, a layout and two gate-level simulations, summing 22,174 s and 23,149 s of processor time over the targets (second run: the top-level build 1,846 s, the top-level tests with it 12,170 s, the unit tests 2,191 s, the mutants 8,139 s, the proofs 319 s), over the budget; the revision before measured 11,157 s on a less loaded machine, with its build at 928 s; no run on an idle machine or on two cores was made (`doc/known_issues.rst`) | at most 12,000 s of processor time, under 100 minutes on two cores | `.ci/run` |
 | top-level tests on more seeds | not run whole: on the revision before the super cells every test of `make ci` and `make top-long` passed on seed 2 (96 runs) and 8 tests on seed 3; the super-cell tests passed on seeds 1 and 2 (`doc/known_issues.rst`) | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
-| triplicated bits kept as three flops | all 4,998 bits of 558 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the super-cell unit's six registers (16 bits) and the two-bit TRIG_PAYLOAD copies among them | every bit | `make synth` |
-| synthesized size | 1,159,686 cells of which 21 are SRAM macros, 17.08 mm2 of standard cells; the super-cell unit 6,963 cells (`make synth SYNTH_TOP=bz_super_cells`); 20 minutes and 5.3 GB on a machine shared with other builds | | `make synth` |
-| setup slack at 64 MHz, slow corner, before placement | +4.54 ns after design-rule repair, without wires or clock tree, from a capture lane's input quarter copy to its energy register's parity; the payload units +7.98 ns (from the super-cell unit's energy register), the watchdog +9.62 ns, the histogram +6.92 ns, the golden SRAM read paths +5.50 ns, the framer +9.48 ns, 0.61 ns below the +10.09 ns of the revision before the super cells, a missed target (`doc/known_issues.rst`); hold -0.61 ns before the clock tree | no negative slack, the framer's slack not below the previous revision's | `make synth` |
+| triplicated bits kept as three flops | this revision: all 5,000 bits of 558 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the super-cell unit's six registers (16 bits) and the two-bit TRIG_PAYLOAD copies among them | every bit | `make synth` |
+| synthesized size | this revision: 1,160,369 cells of which 21 are SRAM macros, 17.08 mm2 of standard cells; the super-cell unit 6,963 cells (`make synth SYNTH_TOP=bz_super_cells`); synthesis in 60 minutes and 5.2 GB, timing in about 25 minutes, on a machine shared with a landing check and a layout | | `make synth` |
+| setup slack at 64 MHz, slow corner, before placement | this revision: +4.54 ns after design-rule repair, without wires or clock tree, from a capture lane's input quarter copy to its energy register's parity; the payload units +7.98 ns (from the super-cell unit's energy register), the watchdog +9.62 ns, the histogram +6.92 ns, the golden SRAM read paths +5.50 ns, the framer +9.48 ns, 0.61 ns below the +10.09 ns of the revision before the super cells, a missed target (`doc/known_issues.rst`); hold -0.61 ns before the clock tree, at an SRAM macro's data input, reported and not checked | no negative slack, the framer's slack not below the previous revision's | `make synth` |
+| recovery and removal slack of the reset nets at 64 MHz, slow corner, before placement | this revision: recovery +13.71 ns from the store reset's synchronizer through its vote to the decoder weight store's word marks, removal +0.74 ns from the watchdog's I2C recovery line to the I2C target's state; 23,991 clear pins checked, 6 behind `rst_ni` alone (the hard reset's synchronizer) and 91,559 tied off; 3,501 reset nets after design-rule repair, none above 8 loads; ideal clock, without wires | no negative slack | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
-| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on the netlist of this revision with the super cells (80 s of Icarus) | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
-| trigger frames of the gate-level netlist from X | on the netlist of the revision before the super cells, which differs in the encoder, the framer and the register file: 200 of 200 frames of the plain set and 80 of 80 of the half-link format set of 16 latents of 2 bits equal to NumPy, no cycle with an unknown control output (2,562 s and 2,675 s of Icarus beside other builds); the super-cell sets `super_full` and `super_half` were started on this revision's netlist and stopped, one by a lack of memory while it compiled, so no super-cell frame has been compared at gate level (`doc/known_issues.rst`) | every frame equal, 32 cycles on every frame | `make gate`, `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS=+FORMAT_SET=super_full` |
+| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on the netlist of this revision (240 s of Icarus beside other builds) | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
+| trigger frames of the gate-level netlist from X | on the netlist of this revision: 200 of 200 frames of the plain set equal to NumPy, no cycle with an unknown control output (5,233 s of Icarus beside a landing check); on the netlist of the revision before the super cells, 80 of 80 frames of the half-link format set of 16 latents of 2 bits (2,675 s); the super-cell sets were not run to their end on any netlist, so no super-cell frame has been compared at gate level (`doc/known_issues.rst`) | every frame equal, 32 cycles on every frame | `make gate`, `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS=+FORMAT_SET=super_full` |
 | layout of a capture lane at 64 MHz, merged stages and quarter select | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.68 ns slow and +4.45 ns fast, hold +0.50 and +0.15 ns, 3,420 cells; 1 driver over the fanout limit of 8; the worst path runs from a pedestal word through the merged pedestal-to-threshold stage to the energy register | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_capture_lane` |
-| layout of the capture's mask stage at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +1.53 ns slow and +5.91 ns fast, hold +0.57 and +0.22 ns, 17,387 cells; 33 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_capture_mask` |
+| layout of the capture's mask stage at 64 MHz | this revision, from the default block list of `make pnr`: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +1.53 ns slow and +5.91 ns fast, hold +0.57 and +0.22 ns, 17,387 cells, in 151 minutes on three cores beside other builds; 33 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_capture_mask` |
 | layout of the latency buffer at 64 MHz | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.68 ns slow and +6.58 ns fast, hold +0.66 and +0.28 ns, 7,556 cells and 17 SRAM macros, in 41 minutes beside other builds; 2 drivers over the fanout limit of 8 (histogram revision: +4.53 and +6.50 ns, hold +0.57 and +0.17 ns) | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
 | layout of the scorer at 64 MHz, with the shape copy | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.10 ns slow and +3.91 ns fast, hold +0.47 and +0.19 ns, 21,469 cells; 105 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_scorer` |
 | layout of the convolution's filter unit 1 at 64 MHz, with the stride selects, placed at 30 % utilization | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.72 ns slow and +4.01 ns fast, hold +0.48 and +0.20 ns, 25,799 cells, in 96 minutes; 64 drivers over the fanout limit of 8 (on the layer-shape RTL, which this revision does not change in the convolution) | as above | `make pnr PNR_BLOCK=bz_conv_filter` |
