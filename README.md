@@ -249,7 +249,13 @@ Layout figures of every block other than `bz_best_choice` and `bz_latency_buffer
 measured on earlier RTL, as each row says, and this revision does not change those
 blocks' logic except the framer, whose change is the packing select of the list. Rows
 that name no revision were measured on this revision's RTL or, where the row says so,
-on the watchdog revision's, which this revision changes only as described here.
+on the watchdog revision's, which this revision changes only as described here. The
+revision after the super-cell payload changes the RTL only in the weight stores, which
+take the hard reset to drop a request copied while it clears slow control, and in
+their wiring in `bz_top`. No block of `make pnr` holds them, so the layout rows that
+say "this revision" and name no other were measured on the super-cell revision, whose
+blocks this one leaves unchanged, except the mask stage, laid out again on it. The
+rows of `make synth`, `make gate`, `unit-store` and `.ci/run` are of this revision.
 
 ## Measured results
 
