@@ -76,9 +76,11 @@ Targets and sign-off
        upsets, the histogram's registers and the watchdog's recoveries are not
        exercised at gate level. On this revision's netlist the reset check and the
        plain set of 200 frames passed. The half-link set ``half_w2k16`` (80 frames)
-       passed on the netlist of the revision before the super cells. The super-cell
-       sets ``super_full`` and ``super_half`` have not been run to their end on any
-       netlist, so no super-cell frame has been compared at gate level.
+       passed on the netlist of the revision before the super cells. The super-cell set
+       ``super_full`` (128 frames) passed on a netlist that differs from this
+       revision's only in the weight stores' write-back grant, and ``super_half`` has
+       not been run to its end, so no half-link super-cell frame has been compared at
+       gate level.
        ``make gate-rtl`` passes both sets on the RTL.
    * - Top-level tests on seeds 2 to 6 not run on this revision
      - ``make seeds SEEDS="2 3 4 5 6"`` was not run whole. On the revision before the
