@@ -1411,6 +1411,17 @@ module tb_store_bench
     tests_run++;
   endtask
 
+  // a single-bit error in the golden word eight ahead of the sweep, in the run state
+  task automatic plant_single_error(input code_t flip, output addr_t a, output code_t clean);
+    set_run(1'b1);
+    tick(2);
+    @(negedge clk);
+    a = addr_t'((32'(dut.u_sweep.sweep_o) + 8) % Words);
+    clean = dut.u_golden.mem[a];
+    check(clean == encode(model[a]), $sformatf("stimulus: word %0d not clean", a));
+    dut.u_golden.mem[a] = clean ^ flip;
+  endtask
+
   // A write-back is pending in the run state and the run bit falls in the cycle before the
   // edge that grants it. The port must take at that edge the operation its register inputs
   // held before the fall: one that follows the new run value would, under clock skew, let
@@ -1421,13 +1432,7 @@ module tb_store_bench
     int unsigned waited;
     logic [$bits(dut.u_port.port_ctrl_d)-1:0] ctrl_before;
     logic [$bits(dut.u_port.port_data_d)-1:0] data_before;
-    set_run(1'b1);
-    tick(2);
-    @(negedge clk);
-    a = addr_t'((32'(dut.u_sweep.sweep_o) + 8) % Words);
-    clean = dut.u_golden.mem[a];
-    check(clean == encode(model[a]), $sformatf("stimulus: word %0d not clean", a));
-    dut.u_golden.mem[a] = clean ^ 22'h000010;
+    plant_single_error(22'h000010, a, clean);
 
     // the cycle before the grant edge
     waited = 0;
@@ -1474,14 +1479,8 @@ module tb_store_bench
       addr_t addr_before;
       logic [$bits(dut.u_port.port_ctrl_d)-1:0] ctrl_before;
       logic [$bits(dut.u_port.port_data_d)-1:0] data_before;
-      set_run(1'b1);
-      tick(2);
-      @(negedge clk);
-      a = addr_t'((32'(dut.u_sweep.sweep_o) + 8) % Words);
+      plant_single_error(22'h000100, a, clean);
       value = ~model[a];
-      clean = dut.u_golden.mem[a];
-      check(clean == encode(model[a]), $sformatf("stimulus: word %0d not clean", a));
-      dut.u_golden.mem[a] = clean ^ 22'h000100;
       from = cycle;
 
       // the edge that fills the write-back slot
