@@ -38,12 +38,16 @@ module bz_param_bank
   // The word select is triplicated, because a lost or misdirected write would leave the
   // intended word in use with its old value and good parity. An upset in the word or
   // parity copy gives a written word that fails parity at use.
+  // The select has no reset, like the words it steers. A reset falling in mid-cycle would
+  // clear its bits at different times, and the next edge would write the held word into
+  // a word whose offset differs in the bits already cleared. Held, the write in flight
+  // completes whole, and the broadcast's valid, which the reset clears, stops the next.
   bz_tmr_reg #(
       .T(select_t),
       .ResetValue('0)
   ) u_select (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (3'b111),
       .en_i      (1'b1),
       .d_i       (select_d),
       .q_o       (select_q),

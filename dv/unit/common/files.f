@@ -8,4 +8,5 @@ rtl/common/bz_ram_1p.sv
 rtl/common/bz_sync.sv
 rtl/common/bz_rst_sync.sv
 rtl/common/bz_rst_vote.sv
+rtl/encoder/bz_param_bank.sv
 dv/unit/common/tb_common.sv

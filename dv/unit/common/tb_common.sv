@@ -335,6 +335,300 @@ module tb_common;
     check(voted, "vote ignores one false reset");
   endtask
 
+  // parameter banks, the encoder's dense weights of the last latent and the decoder's
+  // dense weights of the last filter
+  localparam int unsigned EncCount = bz_pkg::DenseInputs;
+  localparam int unsigned EncBase = bz_pkg::ParamDenseWeightBase + (bz_pkg::NumLatents - 1) * EncCount;
+  localparam int unsigned DecCount = bz_pkg::ConvOutSize * bz_pkg::ConvOutSize * bz_pkg::NumLatents;
+  localparam int unsigned DecBase = bz_pkg::DecWeightBase + (bz_pkg::NumFilters - 1) * DecCount;
+  localparam int unsigned BankWidth = bz_pkg::WeightWidth;
+  localparam int unsigned EncSelectWidth = 1 + $clog2(EncCount);
+  localparam int unsigned DecSelectWidth = 1 + $clog2(DecCount);
+  localparam int unsigned BankWordsMax = DecCount;
+  localparam int unsigned SelectWidthMax = DecSelectWidth;
+
+  logic [2:0] enc_rst_n, dec_rst_n;
+  bz_pkg::bz_param_wr_t enc_wr, dec_wr;
+  logic [EncCount-1:0][BankWidth-1:0] enc_words;
+  logic [DecCount-1:0][BankWidth-1:0] dec_words;
+  logic [EncCount-1:0] enc_errors;
+  logic [DecCount-1:0] dec_errors;
+  logic enc_mismatch, dec_mismatch;
+
+  bz_param_bank #(
+      .BaseAddr(EncBase),
+      .Count   (EncCount),
+      .Width   (BankWidth),
+      .Map     (bz_pkg::EncoderMap)
+  ) u_enc_bank (
+      .clk_i     (clk),
+      .rst_ni    (enc_rst_n),
+      .param_wr_i(enc_wr),
+      .words_o   (enc_words),
+      .error_o   (enc_errors),
+      .mismatch_o(enc_mismatch)
+  );
+
+  bz_param_bank #(
+      .BaseAddr(DecBase),
+      .Count   (DecCount),
+      .Width   (BankWidth),
+      .Map     (bz_pkg::DecoderMap)
+  ) u_dec_bank (
+      .clk_i     (clk),
+      .rst_ni    (dec_rst_n),
+      .param_wr_i(dec_wr),
+      .words_o   (dec_words),
+      .error_o   (dec_errors),
+      .mismatch_o(dec_mismatch)
+  );
+
+  // bench copy of every word and whether it should fail parity
+  logic [BankWidth-1:0] bank_model[2][BankWordsMax];
+  logic bank_bad[2][BankWordsMax];
+
+  function automatic int unsigned bank_count(input int bank);
+    return (bank == 0) ? EncCount : DecCount;
+  endfunction
+
+  function automatic int unsigned bank_base(input int bank);
+    return (bank == 0) ? EncBase : DecBase;
+  endfunction
+
+  function automatic bz_pkg::param_map_t bank_map(input int bank);
+    return (bank == 0) ? bz_pkg::EncoderMap : bz_pkg::DecoderMap;
+  endfunction
+
+  function automatic string bank_name(input int bank);
+    return (bank == 0) ? "encoder" : "decoder";
+  endfunction
+
+  function automatic int unsigned select_width(input int bank);
+    return (bank == 0) ? EncSelectWidth : DecSelectWidth;
+  endfunction
+
+  function automatic logic [BankWidth-1:0] bank_word(input int bank, input int i);
+    return (bank == 0) ? enc_words[i] : dec_words[i];
+  endfunction
+
+  function automatic logic bank_error(input int bank, input int i);
+    return (bank == 0) ? enc_errors[i] : dec_errors[i];
+  endfunction
+
+  function automatic logic [SelectWidthMax-1:0] select_copy(input int bank, input int k);
+    if (bank == 0) begin
+      case (k)
+        0: return SelectWidthMax'(u_enc_bank.u_select.g_copy[0].value_q);
+        1: return SelectWidthMax'(u_enc_bank.u_select.g_copy[1].value_q);
+        default: return SelectWidthMax'(u_enc_bank.u_select.g_copy[2].value_q);
+      endcase
+    end
+    case (k)
+      0: return SelectWidthMax'(u_dec_bank.u_select.g_copy[0].value_q);
+      1: return SelectWidthMax'(u_dec_bank.u_select.g_copy[1].value_q);
+      default: return SelectWidthMax'(u_dec_bank.u_select.g_copy[2].value_q);
+    endcase
+  endfunction
+
+  task automatic set_select_copy(input int bank, input int k, input logic [SelectWidthMax-1:0] value);
+    if (bank == 0) begin
+      case (k)
+        0: u_enc_bank.u_select.g_copy[0].value_q = value[EncSelectWidth-1:0];
+        1: u_enc_bank.u_select.g_copy[1].value_q = value[EncSelectWidth-1:0];
+        default: u_enc_bank.u_select.g_copy[2].value_q = value[EncSelectWidth-1:0];
+      endcase
+    end else begin
+      case (k)
+        0: u_dec_bank.u_select.g_copy[0].value_q = value[DecSelectWidth-1:0];
+        1: u_dec_bank.u_select.g_copy[1].value_q = value[DecSelectWidth-1:0];
+        default: u_dec_bank.u_select.g_copy[2].value_q = value[DecSelectWidth-1:0];
+      endcase
+    end
+  endtask
+
+  task automatic set_bank_rst(input int bank, input logic [2:0] value);
+    if (bank == 0) enc_rst_n = value;
+    else dec_rst_n = value;
+  endtask
+
+  // broadcast of one word, with its parity inverted on request
+  task automatic drive_write(input int bank, input int offset, input logic [BankWidth-1:0] data,
+                             input logic flip);
+    bz_pkg::bz_param_wr_t wr;
+    wr.valid = 1'b1;
+    wr.addr = bz_pkg::ParamAddrWidth'(bank_base(bank) + offset);
+    wr.data = bz_pkg::ParamDataWidth'(data);
+    wr.parity = bz_pkg::map_parity(bank_map(bank), wr.addr, wr.data) ^ flip;
+    if (bank == 0) enc_wr = wr;
+    else dec_wr = wr;
+    bank_model[bank][offset] = data;
+    bank_bad[bank][offset] = flip;
+  endtask
+
+  task automatic drive_idle(input int bank);
+    bz_pkg::bz_param_wr_t wr;
+    wr = {1'b0, bz_pkg::ParamAddrWidth'($urandom), bz_pkg::ParamDataWidth'($urandom), 1'($urandom)};
+    if (bank == 0) enc_wr = wr;
+    else dec_wr = wr;
+  endtask
+
+  function automatic logic [BankWidth-1:0] fresh_word(input int bank, input int offset);
+    logic [BankWidth-1:0] data;
+    do data = BankWidth'($urandom); while (data == bank_model[bank][offset]);
+    return data;
+  endfunction
+
+  // every word but the skipped one against the bench copy
+  task automatic check_bank(input int bank, input int skip, input string what);
+    string changed = "";
+    string flagged = "";
+    for (int i = 0; i < int'(bank_count(bank)); i++) begin
+      if (i == skip) continue;
+      if (bank_word(bank, i) != bank_model[bank][i] || bank_error(bank, i) != bank_bad[bank][i]) begin
+        changed = {changed, $sformatf(" %0d (%h, error %b, expected %h, error %b)", i,
+                                      bank_word(bank, i), bank_error(bank, i),
+                                      bank_model[bank][i], bank_bad[bank][i])};
+      end
+      if (bank_error(bank, i) && !bank_bad[bank][i]) flagged = {flagged, $sformatf(" %0d", i)};
+    end
+    check(changed == "", $sformatf("%s bank %s, words changed at offsets%s", bank_name(bank),
+                                   what, changed));
+    check(flagged == "", $sformatf("%s bank %s, new parity errors at offsets%s", bank_name(bank),
+                                   what, flagged));
+
+    // take the bank as it reads after a reported error, so that one fault is counted once
+    if (changed != "") begin
+      for (int i = 0; i < int'(bank_count(bank)); i++) begin
+        if (i == skip) continue;
+        bank_model[bank][i] = bank_word(bank, i);
+        bank_bad[bank][i] = bank_error(bank, i);
+      end
+    end
+  endtask
+
+  task automatic fill_bank(input int bank);
+    for (int i = 0; i < int'(bank_count(bank)); i++) begin
+      @(negedge clk);
+      drive_write(bank, i, BankWidth'($urandom), ($urandom % 8) == 0);
+    end
+    @(negedge clk);
+    drive_idle(bank);
+    @(negedge clk);
+    check_bank(bank, -1, "after fill");
+  endtask
+
+  task automatic normal_writes(input int bank, input int writes);
+    int offset;
+    for (int n = 0; n < writes; n++) begin
+      @(negedge clk);
+      offset = $urandom % bank_count(bank);
+      drive_write(bank, offset, fresh_word(bank, offset), ($urandom % 8) == 0);
+    end
+    @(negedge clk);
+    drive_idle(bank);
+    @(negedge clk);
+    check_bank(bank, -1, "writes after reset");
+  endtask
+
+  // Reset falls late in the cycle before the write edge and reaches the select bits at
+  // different times. After the reset has cleared whatever it clears, the bits it has not
+  // yet reached are put back from a snapshot, and the edge comes with the reset still low.
+  task automatic torn_write(input int bank, input int target, input logic [SelectWidthMax-1:0] cleared);
+    logic [BankWidth-1:0] old_word, new_word;
+    logic old_bad;
+    logic [SelectWidthMax-1:0] snapshot[3];
+    logic [SelectWidthMax-1:0] in_flight;
+    logic kept, written;
+    string what;
+
+    old_word = bank_model[bank][target];
+    old_bad = bank_bad[bank][target];
+    new_word = fresh_word(bank, target);
+    what = $sformatf("torn write of %h to offset %0d, select bits ", new_word, target);
+    for (int b = int'(select_width(bank)) - 1; b >= 0; b--) what = {what, cleared[b] ? "1" : "0"};
+    what = {what, " cleared"};
+
+    @(negedge clk);
+    drive_write(bank, target, new_word, 1'b0);
+    @(negedge clk);
+    drive_idle(bank);
+    #0.5;
+    in_flight = SelectWidthMax'((1 << (select_width(bank) - 1)) | target);
+    for (int k = 0; k < 3; k++) snapshot[k] = select_copy(bank, k);
+    check(snapshot[0] == in_flight && snapshot[1] == in_flight && snapshot[2] == in_flight,
+          $sformatf("%s bank %s, select holds the write", bank_name(bank), what));
+    set_bank_rst(bank, 3'b000);
+    #0.1;
+    for (int k = 0; k < 3; k++) begin
+      set_select_copy(bank, k, (select_copy(bank, k) & cleared) | (snapshot[k] & ~cleared));
+    end
+
+    // write edge
+    @(posedge clk);
+    @(negedge clk);
+    // the write in flight completes whole
+    kept = bank_word(bank, target) == old_word && bank_error(bank, target) == old_bad;
+    written = bank_word(bank, target) == new_word && !bank_error(bank, target);
+    check(written, $sformatf("%s bank %s, target reads %h error %b, old %h error %b",
+                             bank_name(bank), what, bank_word(bank, target),
+                             bank_error(bank, target), old_word, old_bad));
+    if (kept) begin
+      bank_model[bank][target] = old_word;
+      bank_bad[bank][target] = old_bad;
+    end else if (!written) begin
+      bank_model[bank][target] = bank_word(bank, target);
+      bank_bad[bank][target] = bank_error(bank, target);
+    end
+    check_bank(bank, target, what);
+
+    // released just after an edge, as by the reset synchronizer
+    @(posedge clk);
+    #0.1;
+    set_bank_rst(bank, 3'b111);
+  endtask
+
+  task automatic test_param_bank();
+    logic [SelectWidthMax-1:0] masks[$];
+    int targets[4];
+    int unsigned width;
+
+    enc_rst_n = 3'b000;
+    dec_rst_n = 3'b000;
+    drive_idle(0);
+    drive_idle(1);
+    repeat (2) @(negedge clk);
+    @(posedge clk);
+    #0.1;
+    enc_rst_n = 3'b111;
+    dec_rst_n = 3'b111;
+
+    for (int bank = 0; bank < 2; bank++) begin
+      fill_bank(bank);
+      width = select_width(bank);
+
+      // each select bit alone, then a few groups of bits, the hit being the top bit
+      masks.delete();
+      for (int b = 0; b < int'(width); b++) masks.push_back(SelectWidthMax'(1 << b));
+      masks.push_back(SelectWidthMax'(3));
+      masks.push_back(SelectWidthMax'((1 << (width - 1)) - 4));
+      masks.push_back(SelectWidthMax'((1 << (width - 1)) - 1));
+      masks.push_back(SelectWidthMax'((1 << (width - 1)) | 3));
+      masks.push_back(SelectWidthMax'((1 << width) - 1));
+      repeat (2) masks.push_back(SelectWidthMax'($urandom % (1 << width)));
+
+      targets[0] = bank_count(bank) - 1;
+      targets[1] = bank_count(bank) - 4;
+      targets[2] = $urandom % bank_count(bank);
+      targets[3] = $urandom % bank_count(bank);
+      foreach (masks[m]) begin
+        foreach (targets[t]) begin
+          torn_write(bank, targets[t], masks[m]);
+          normal_writes(bank, 6);
+        end
+      end
+    end
+  endtask
+
   initial begin
     ram_req = 1'b0;
     par_en = 1'b0;
@@ -344,6 +638,7 @@ module tb_common;
     test_par();
     test_ram();
     test_rst_sync();
+    test_param_bank();
     if (errors == 0 && checks > 1000) begin
       $display("TEST PASSED: %0d checks", checks);
       $finish;
