@@ -386,8 +386,8 @@ module bz_watchdog
   );
 
   // restoring, as round pulses still owed
-  // A grid recovery loses a parameter write in flight to a working word but leaves the
-  // sweeps where they were, so the first round after it may be partial and two are owed.
+  // A grid recovery leaves the sweeps where they were, so the first round after it may
+  // have begun before it, and two are owed.
   // No round during a grid recovery pays, also not that of a disabled store, whose count
   // the recovery leaves as it was.
   always_comb begin
