@@ -300,6 +300,7 @@ module bz_regfile
   logic dec_ws_held;
   logic load_waits;
   logic store_restoring;
+  logic load_on_port;
   logic run_ready;
 
   assign latency_in_range = (wdata >= RegDataWidth'(LatencyMin))
@@ -586,10 +587,14 @@ module bz_regfile
     // Run state entry once neither store has anything queued, no enabled store is restoring
     // and the decoder's working copy is complete. The mode after this cycle's write is used,
     // so an ANOMALY_MODE write never slips into the run state ahead of the decoder's sweep.
+    // A load shows in a store's status only from the edge after the store copies it, so a
+    // load taken in this cycle or still on a store's port holds the entry back too.
     store_restoring = wd_status_i.restoring[StoreEncoder] ||
         (decoder_enabled(cfg_d) && wd_status_i.restoring[StoreDecoder]);
-    run_ready = stores_idle && (!decoder_enabled(cfg_d) || dec_ws_status_i.swept) &&
-        !store_restoring;
+    load_on_port = load_start || (bus_q.ws_req.valid && bus_q.ws_req.write) ||
+        (bus_q.dec_ws_req.valid && bus_q.dec_ws_req.write);
+    run_ready = stores_idle && !load_on_port &&
+        (!decoder_enabled(cfg_d) || dec_ws_status_i.swept) && !store_restoring;
     if (bus_q.run_request && !cfg_q.run && run_ready) begin
       cfg_d.run = 1'b1;
     end
@@ -694,6 +699,12 @@ module bz_regfile
   ) |-> $past(
       ws_status_i.idle && dec_ws_status_i.idle && bus_q.run_request
   ));
+
+  run_entered_without_load :
+  assert property (@(posedge clk_i) disable iff (!rst_n) $rose(
+      cfg_o.run
+  ) |-> !(ws_req_o.valid && ws_req_o.write) && !(dec_ws_req_o.valid && dec_ws_req_o.write) &&
+      $past(!(ws_req_o.valid && ws_req_o.write) && !(dec_ws_req_o.valid && dec_ws_req_o.write)));
 
   run_entered_when_swept :
   assert property (@(posedge clk_i) disable iff (!rst_n)

@@ -246,6 +246,7 @@ module tb_slowctrl;
   int unsigned readback_requests = 0;
   int unsigned dec_readback_requests = 0;
   bit dec_swept = 1'b0;
+  bit sweep_held = 1'b0;
   longint unsigned dec_enabled_at = 0;
   // each stand-in takes a request only while its ready is set, or on a random half of the
   // cycles with random_ready
@@ -255,6 +256,10 @@ module tb_slowctrl;
   bit ready_coin = 1'b1;
   bit dec_ready_coin = 1'b1;
   int unsigned loads_taken = 0;
+  longint unsigned load_copied_at = 0;
+  // loads the model has taken and their stores not yet copied, encoder's then decoder's
+  bit [1:0] load_on_port = '0;
+  bit high_taken_in_run = 1'b0;
 
   always @(posedge clk) begin
     ready_coin <= !random_ready || ($urandom_range(0, 1) == 1);
@@ -270,7 +275,7 @@ module tb_slowctrl;
     dec_ws_status = '0;
     dec_ws_status.ready = dec_store_ready && dec_ready_coin;
     dec_ws_status.idle = !dec_store_hold_busy && (cycle >= dec_busy_until);
-    dec_ws_status.swept = dec_swept;
+    dec_ws_status.swept = dec_swept && !sweep_held;
     dec_ws_status.bad_valid = dec_store_bad_valid;
     dec_ws_status.bad_addr = dec_store_bad_addr;
   end
@@ -301,11 +306,14 @@ module tb_slowctrl;
         check(ws_req.addr <= ParamAddrWidth'(ParamLast), $sformatf(
               "store request for address %0d", ws_req.addr));
         if (ws_req.write) begin
+          check(!cfg.run, $sformatf("load of address %0d written in the run state", ws_req.addr));
           golden[ws_req.addr] = ws_req.data;
           golden_bad[ws_req.addr] = 1'b0;
           loads_seen.push_back('{decoder: 1'b0, addr: ws_req.addr, data: ws_req.data});
           loads_taken++;
-          busy_until = cycle + 20;
+          load_copied_at = cycle;
+          // the status shows the load from the next cycle, as a store's does
+          busy_until <= cycle + 20;
         end else begin
           automatic longint unsigned due = cycle + 2 + readback_min +
               $urandom_range(0, readback_delay);
@@ -335,11 +343,14 @@ module tb_slowctrl;
               "decoder store request for address %0d", dec_ws_req.addr));
         check(!(ws_req.valid && ws_status.ready), "requests taken by both stores in one cycle");
         if (dec_ws_req.write) begin
+          check(!cfg.run, $sformatf("load of decoder address %0d written in the run state",
+                                    dec_ws_req.addr));
           dec_golden[dec_ws_req.addr] = dec_ws_req.data;
           dec_golden_bad[dec_ws_req.addr] = 1'b0;
           loads_seen.push_back('{decoder: 1'b1, addr: dec_ws_req.addr, data: dec_ws_req.data});
           loads_taken++;
-          dec_busy_until = cycle + 20;
+          load_copied_at = cycle;
+          dec_busy_until <= cycle + 20;
         end else begin
           automatic longint unsigned due = cycle + 2 + dec_readback_min +
               $urandom_range(0, dec_readback_delay);
@@ -474,8 +485,20 @@ module tb_slowctrl;
     return model.anomaly_mode != 0;
   endfunction
 
+  // a high byte of PARAM_DATA in this cycle that the model takes as a load
+  function automatic bit model_load_taken_now();
+    if (!(reg_req.valid && reg_req.write && reg_req.addr == RegParamData + 8'd1) || model.run)
+      return 0;
+    if (model_encoder_word(model.param_addr)) return !(load_on_port[0] && !ws_status.ready);
+    if (model_decoder_word(model.param_addr)) return !(load_on_port[1] && !dec_ws_status.ready);
+    return 0;
+  endfunction
+
+  // A load waits from the cycle of its high byte. Once its store copies it, the store's own
+  // status shows it until it is written.
   function automatic bit model_run_ready();
-    return ws_status.idle && dec_ws_status.idle && (!model_decoder_on() || dec_swept) &&
+    return ws_status.idle && dec_ws_status.idle && !model_load_taken_now() &&
+        load_on_port == '0 && (!model_decoder_on() || dec_ws_status.swept) &&
         !wd_status.restoring[0] && !(model_decoder_on() && wd_status.restoring[1]);
   endfunction
 
@@ -571,7 +594,7 @@ module tb_slowctrl;
       8'h02: value = {7'b0, model.run_request};
       8'h03:
       value = {
-        model_decoder_on() && dec_swept,
+        model_decoder_on() && dec_ws_status.swept,
         model_decoder_on(),
         !(ws_status.idle && dec_ws_status.idle),
         training,
@@ -667,17 +690,19 @@ module tb_slowctrl;
         model.param_addr = {data[4:0], model.staging};
         model_readback();
       end
+      // the state of the cycle that took the byte, as the run state may begin before its end
       8'h17: begin
-        if (!model.run && ((model_encoder_word(model.param_addr) && model.ws_waiting) ||
-                           (model_decoder_word(model.param_addr) && model.dec_ws_waiting))) begin
+        if (!high_taken_in_run &&
+            ((model_encoder_word(model.param_addr) && model.ws_waiting) ||
+             (model_decoder_word(model.param_addr) && model.dec_ws_waiting))) begin
           model_refuse(0);
-        end else if (!model.run && model_encoder_word(model.param_addr)) begin
+        end else if (!high_taken_in_run && model_encoder_word(model.param_addr)) begin
           loads_expected.push_back('{decoder: 1'b0, addr: model.param_addr,
                                      data: {data, model.staging}});
           golden_expect[model.param_addr] = {data, model.staging};
           golden_bad_expect[model.param_addr] = 1'b0;
           model.param_addr++;
-        end else if (!model.run && model_decoder_word(model.param_addr)) begin
+        end else if (!high_taken_in_run && model_decoder_word(model.param_addr)) begin
           loads_expected.push_back('{decoder: 1'b1, addr: model.param_addr - DecBase,
                                      data: {data, model.staging}});
           dec_golden_expect[model.param_addr-DecBase] = {data, model.staging};
@@ -690,6 +715,58 @@ module tb_slowctrl;
       default: ;
     endcase
   endfunction
+
+  // The model follows the run entry cycle by cycle only while entry_followed is set, which a
+  // test does between register writes, because the model takes CTRL and ANOMALY_MODE at the
+  // end of their I2C byte rather than in the cycle the register file takes them. A load is on
+  // its store's port from the edge after its high byte to the first edge with the store ready.
+  bit entry_followed = 1'b0;
+  bit entry_diverged = 1'b0;
+  string entry_case = "";
+  longint unsigned high_taken_at = 0;
+
+  always @(posedge clk) begin
+    if (rst_n != 3'b111) begin
+      load_on_port = '0;
+    end else begin
+      automatic bit taking = model_load_taken_now();
+      automatic bit decoder = model_decoder_word(model.param_addr);
+      if (reg_req.valid && reg_req.write && reg_req.addr == RegParamData + 8'd1) begin
+        high_taken_at = cycle;
+        high_taken_in_run = model.run;
+      end
+      if (entry_followed) begin
+        // one report per case, as the model goes on alone after a divergence
+        if (!entry_diverged) begin
+          check(cfg.run == model.run, $sformatf(
+                "%s: run state %0b, model %0b", entry_case, cfg.run, model.run));
+          entry_diverged = cfg.run != model.run;
+        end
+        if (model.run_request && !model.run && model_run_ready()) model.run = 1'b1;
+      end
+      if (ws_status.ready) load_on_port[0] = 1'b0;
+      if (dec_ws_status.ready) load_on_port[1] = 1'b0;
+      if (taking) load_on_port[decoder] = 1'b1;
+    end
+  end
+
+  // the run state never begins with a load on a store's port or reaching it
+  bit run_seen = 1'b0;
+  bit load_seen = 1'b0;
+  longint unsigned run_entered_at = 0;
+
+  always @(posedge clk) begin
+    automatic bit load_now = (ws_req.valid && ws_req.write) ||
+        (dec_ws_req.valid && dec_ws_req.write);
+    if (rst_n == 3'b111 && cfg.run && !run_seen) begin
+      run_entered_at = cycle;
+      check(!load_now && !load_seen, $sformatf(
+            "run state entered %0s", load_seen ? "with a load on a store's port" :
+            "as a load reached a store's port"));
+    end
+    run_seen  <= rst_n == 3'b111 && cfg.run;
+    load_seen <= load_now;
+  end
 
   // events injected by the testbench, mirrored into the model
   function automatic void model_events(input bz_events_t e, input bit count);
@@ -1077,6 +1154,100 @@ module tb_slowctrl;
       release_on_mode_write = 1'b0;
     end
   end
+
+  // the condition that a run request waits on last
+  typedef enum int {
+    WaitEncoderBusy,
+    WaitDecoderBusy,
+    WaitSweep,
+    WaitEncoderRestoring,
+    WaitDecoderRestoring
+  } entry_wait_e;
+
+  function automatic void set_entry_wait(input entry_wait_e wait_on, input bit value);
+    case (wait_on)
+      WaitEncoderBusy: store_hold_busy = value;
+      WaitDecoderBusy: dec_store_hold_busy = value;
+      WaitSweep: sweep_held = value;
+      WaitEncoderRestoring: wd_status.restoring[0] = value;
+      default: wd_status.restoring[1] = value;
+    endcase
+  endfunction
+
+  function automatic string entry_wait_name(input entry_wait_e wait_on);
+    case (wait_on)
+      WaitEncoderBusy: return "encoder's store busy";
+      WaitDecoderBusy: return "decoder's store busy";
+      WaitSweep: return "DEC_SWEPT clear";
+      WaitEncoderRestoring: return "encoder's store restoring";
+      default: return "decoder's store restoring";
+    endcase
+  endfunction
+
+  // A run request waits on one condition while both bytes of a load are written. The
+  // condition clears offset cycles from the cycle the register file takes the high byte,
+  // with the store's ready low from before that cycle until after a register read when
+  // held is set. The cycle before the take is found from the target's next request.
+  task automatic run_entry_case(input entry_wait_e wait_on, input bit decoder,
+                                input int offset, input bit held);
+    longint unsigned cleared_at;
+    string load_name;
+    if (decoder) load_name = "a decoder load";
+    else load_name = "an encoder load";
+    if (held) load_name = {load_name, " held on its port"};
+    entry_case = $sformatf("%s cleared %0d cycles from the high byte of %s",
+                           entry_wait_name(wait_on), offset, load_name);
+    @(negedge clk);
+    set_entry_wait(wait_on, 1'b1);
+    reg_write(8'h02, {8'h01});
+    entry_diverged = 1'b0;
+    entry_followed = 1'b1;
+    @(negedge clk);
+    if (held) begin
+      if (decoder) dec_store_ready = 1'b0;
+      else store_ready = 1'b0;
+    end
+
+    fork
+      begin
+        if (offset < 0) begin
+          @(negedge clk iff (u_i2c.state_d.req.valid && u_i2c.state_d.req.write &&
+                             u_i2c.state_d.req.addr == RegParamData + 8'd1));
+        end else begin
+          @(negedge clk iff (reg_req.valid && reg_req.write &&
+                             reg_req.addr == RegParamData + 8'd1));
+          repeat (offset) @(negedge clk);
+        end
+        cleared_at = cycle;
+        set_entry_wait(wait_on, 1'b0);
+      end
+      reg_write(8'h16, {8'($urandom), 8'($urandom)});
+    join
+    check(longint'(cleared_at) - longint'(high_taken_at) == offset, $sformatf(
+          "%s: stimulus cleared at %0d, high byte taken at %0d", entry_case, cleared_at,
+          high_taken_at));
+
+    // pending with both stores idle, then the store copies the load
+    if (held) begin
+      check(decoder ? dec_ws_req.valid && dec_ws_req.write : ws_req.valid && ws_req.write,
+            $sformatf("%s: stimulus load not held", entry_case));
+      reg_read(8'h02, 2);
+      @(negedge clk);
+      store_ready = 1'b1;
+      dec_store_ready = 1'b1;
+    end
+
+    reg_read(8'h02, 2);
+    check(cfg.run, $sformatf("%s: run state not entered", entry_case));
+    if (offset >= 0) begin
+      check(run_entered_at > load_copied_at + 1, $sformatf(
+            "%s: run state from cycle %0d, load copied at %0d", entry_case, run_entered_at,
+            load_copied_at));
+    end
+    entry_followed = 1'b0;
+    reg_write(8'h02, {8'h00});
+    check_loads();
+  endtask
 
   // checks beside the transfers
   always @(posedge clk) begin
@@ -2195,7 +2366,34 @@ module tb_slowctrl;
     reg_read(8'h02, 2);
     wd_status.restoring = 2'b00;
     reg_write(8'h02, {8'h00});
-    reg_write(8'h06, {8'h00});
+
+    // A run request waiting on its last condition while a load is written. The run state
+    // must not begin while the load is on its way to a store, and begins once the store has
+    // copied and written it. A load whose high byte comes after the entry is refused.
+    $display("test: run entry around a load");
+    set_rate(1000);
+    reg_write(8'h06, {8'h04});
+    wait (dec_swept);
+    for (int decoder_on = 1; decoder_on >= 0; decoder_on--) begin
+      if (!decoder_on) reg_write(8'h06, {8'h00});
+      for (int decoder = 0; decoder < 2; decoder++) begin
+        int unsigned base;
+        base = decoder ? DecBase : 2317;
+        reg_write(8'h14, {8'(base), 8'(base >> 8)});
+        for (int i = 0; i < 5; i++) begin
+          entry_wait_e wait_on;
+          wait_on = entry_wait_e'(i);
+          if ((wait_on inside {WaitSweep, WaitDecoderRestoring}) != decoder_on) continue;
+          for (int offset = -1; offset <= 1; offset++) begin
+            run_entry_case(wait_on, decoder, offset, 1'b0);
+          end
+          run_entry_case(wait_on, decoder, 2, 1'b1);
+        end
+        reg_read(8'h14, 2);
+      end
+    end
+    reg_read(8'h04, 2);
+    reg_read(8'h20 + 2 * 13, 2);
 
     // A store that does not take a request: the request stays on its port, a further load
     // is refused and a readback is not made, and the store then takes it once.
