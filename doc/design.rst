@@ -302,7 +302,14 @@ Unit                   Copies and their protection
                        would leave the intended word in use with its old value and good
                        parity. A mismatch of the select copies counts in
                        TMR_CORRECTED. Data and parity are plain flops, as the parity
-                       bit is checked at use against the bank's own addresses.
+                       bit is checked at use against the bank's own addresses. The
+                       select has no reset, like the words it steers. The grid reset
+                       falls at any point of a cycle and would clear the select bits
+                       at different times, so that the next edge could write the
+                       copy into a word whose offset differs in the bits already
+                       cleared, with parity that may still check. Held, the select
+                       completes the write in flight, and the broadcast stops once the
+                       store's own reset, which asserts on an edge, clears its valid.
 ``bz_latency_buffer``  The bank select of the read response has a triplicated copy for
                        each of the eight 26-bit slices of the row.
 ``bz_derand``          The serializer names the row it will read two cycles ahead. Each
@@ -1363,9 +1370,8 @@ hard reset clears all of them.
 
 ``u_restoring`` holds for each store the number of round pulses it still owes, 0 to 2,
 and the store is restoring while its count is not 0. While a grid recovery waits or
-runs, the count of each enabled store is set to 2. That recovery resets the word
-select of the parameter banks and loses a write in flight, but the stores keep
-sweeping, so the first pulse after it may end a round that began before it. While the
+runs, the count of each enabled store is set to 2. The stores keep sweeping through
+that recovery, so the first pulse after it may end a round that began before it. While the
 store's own recovery waits or runs, the count is raised to at least 1, because the
 sweep restarts from word 0 and its first pulse ends a full round. Outside both, each
 round pulse lowers a count that is not 0 by one. A disabled decoder store keeps its
@@ -1528,7 +1534,9 @@ response only when it is the last one outstanding from that store. Each store an
 its own readbacks in order, so an older answer never overwrites a newer one, whichever
 store answers first. The run state is entered with the mode that the same cycle's
 write leaves, so that an ANOMALY_MODE write in the cycle that the stores go idle still
-waits for DEC_SWEPT.
+waits for DEC_SWEPT. A store's status shows a load only from the edge after the store
+copies it from the port, so the run state also waits while a load is taken in the
+same cycle or is still on ``ws_req_o`` or ``dec_ws_req_o``.
 
 A request to a store stays on ``ws_req_o`` or ``dec_ws_req_o`` until that store's
 ``ready`` is high. While it waits, a further load to the same store is refused and

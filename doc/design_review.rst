@@ -112,9 +112,12 @@ Findings of the first review
      - medium
      - 16 budget units reserved for slow control, priority requests for an
        uncorrectable address dropped until it is reloaded, one queue entry per
-       address, and the run state entered only with empty load and scrub queues.
+       address, and the run state entered only with empty load and scrub queues and
+       no load on its way from the register file to a store.
      - ``unit-store`` (uncorrectable word with a bad working copy under loads, round
-       bound measured on every round)
+       bound measured on every round); ``unit-slowctrl`` (each last condition of a
+       pending run request cleared one cycle before, at and after the take of a load,
+       and while it waits on the port, for both stores)
 
 Cases of the second review
 --------------------------
@@ -146,11 +149,16 @@ Cases of the second review
        deselected on an edge before the logic feeding it is reset. The register file
        feeding the store is reset asynchronously, so the store also takes the hard
        reset, drops a request copied while it clears and takes no write meanwhile, and
-       its port choices read only registers, with the run state registered.
+       its port choices read only registers, with the run state registered. The
+       working words are written in the same way, and their banks' word select, which
+       the grid reset would clear at any point of a cycle, is not reset, so the write
+       in flight completes.
      - ``unit-store`` (reset in mid-traffic with a load in flight, golden contents
        checked; a request torn at the copy edge with the store's reset one or two edges
        later and a reset too short for the store, golden contents checked; run and the
-       request cleared in mid-cycle before a grant, port capture checked)
+       request cleared in mid-cycle before a grant, port capture checked);
+       ``unit-common`` (select bits of an encoder and a decoder bank left set one by one
+       and in groups as the reset falls before a word's write edge, every word checked)
    * - S3
      - A sweep read of golden word A, which holds a double error, is in flight when a
        load of A clears its bad mark. The stale uncorrectable result marks A again and

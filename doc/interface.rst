@@ -1233,11 +1233,10 @@ reset acts carries synchronized numbers and is not flagged, and TAG_UNSYNC clear
 that slot. A grid recovery while TAG_UNSYNC is set starts the wait for both resets
 again. A hard reset clears TAG_UNSYNC.
 
-A parameter write in flight to a working word is lost with the encoder's and
-decoder's control. The stores are not reset and their sweeps go on where they were, so
-the first round that a store completes after the recovery may have started before the
-lost write. A grid recovery therefore puts each enabled store in the restoring state
-with two rounds owed (`Store recovery`_). The count of the decoder's store is left as
+The working words go on taking the stores' writes through a grid recovery. The stores
+are not reset and their sweeps go on where they were, so the first round that a store
+completes after the recovery may have started before it. A grid recovery puts each
+enabled store in the restoring state with two rounds owed (`Store recovery`_). The count of the decoder's store is left as
 it was while the decoder is disabled, because the store then writes no working word
 and enabling the decoder starts a new round (`Decoder enable`_).
 
@@ -1760,7 +1759,9 @@ Hard reset
 drives the golden SRAM, which first deselects the SRAM on a clock edge so that a
 reset can never corrupt a golden word. The datapath pipeline registers of the
 encoder, the decoder and the serializer, the working parameter words, the latency
-buffer and the derandomizer data are not reset. The trigger frame-word registers
+buffer and the derandomizer data are not reset. A write of a working word that the
+weight store has already sent when ``rst_ni`` falls completes whole, and no working
+word takes another word's value. The trigger frame-word registers
 are triplicated with the control state and are reset with it. The golden copies keep
 their contents. A load that the weight store has not yet moved into its port register
 when ``rst_ni`` falls is lost whole, and the host loads that word again. ``rst_ni``

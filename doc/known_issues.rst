@@ -393,31 +393,6 @@ Design weaknesses
        super-cell unit's registers on the full link only (the list pass runs on the
        half link). ``top-payload_copy_upset`` upsets the copies with the super cells on
        both links and the list on the half link, with no pass in the latent payload.
-   * - Working word written at a torn offset by a hard reset
-     - The word select ``u_select`` of every ``bz_param_bank`` is cleared
-       asynchronously by the grid's reset. When ``rst_ni`` falls inside the setup
-       window of the edge at which a bank writes a working word, the hit and offset
-       bits can clear at different times, and a word whose offset differs in the bits
-       already cleared takes the written value and its parity. Parity covers the word's
-       address, so the error is caught at use when the two addresses differ in parity,
-       and missed otherwise. The sweep rewrites the word within one round after the
-       reset, but the run state can begin sooner (a host that requests it in its first
-       transfer is in the run state about 1,700 cycles after the reset, against a round
-       of up to 2,560 cycles), and frames using the word are then not flagged. The
-       decoder's banks are not affected, because the decoder is disabled by the reset
-       and DEC_SWEPT gates the run state. Holding ``u_select`` without a reset, as the
-       store's port register is held, would let the write in flight complete. It was
-       not made, because every block of ``make pnr`` that holds parameter words would
-       need a new layout. No test shows the case, which zero-delay simulation cannot
-       reach.
-   * - Run state entered with a load still held by the register file
-     - The register file enters the run state when both stores report idle, which does
-       not include a load that the register file has taken but the store has not yet
-       copied. If the high byte of PARAM_DATA is taken in the cycle in which the last
-       condition of a pending run request is met, the run state begins with that load
-       still to be written, and about two slots use the old working word without the
-       suspect flag. This breaks the rule of the States section that the run state waits
-       for every load. No test shows it.
    * - Transient on the voted hard reset at a load's grant
      - A single-event transient on a store's voted ``hard_rst_ni`` at the edge of a
        load's grant drops that load, while the register file counts it as taken. A

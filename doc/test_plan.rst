@@ -425,6 +425,11 @@ DEC_GOLDEN_* counts of injected golden errors are the reads that found them.
      - ``top-dec_enable``
      - ``cov_enter_run_waited_for_dec_swept``, ``status_read.dec_enabled.set``,
        ``status_read.dec_swept.set``
+   * - A pending run request whose last condition (a store busy, DEC_SWEPT, a store
+       restoring) clears one cycle before, at or after the take of a load, or while the
+       load waits on the port: the run state begins only once the store has the load
+     - ``unit-slowctrl``
+     - none
    * - Single and double golden errors of both stores read in the same cycle, each store
        counting and logging its own
      - ``top-dec_stores_same_cycle``
@@ -1131,6 +1136,10 @@ Resets and upsets
      - ``accept.target.before_lock``
    * - Weight store reset on a clock edge, golden SRAM never corrupted
      - ``unit-store``
+     - none
+   * - Hard reset falling before a working word's write edge, with the bank's select
+       bits cleared at different times: the write completes and no other word changes
+     - ``unit-common``
      - none
    * - Each reset synchronizer copy asserted alone
      - ``unit-common``, ``top-reset_sync_upset``
