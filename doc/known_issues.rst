@@ -15,14 +15,14 @@ Targets and sign-off
      - Figure and state
    * - Timing of the whole design not shown after placement
      - ``make pnr`` routes single blocks and slices with positive setup and hold slack
-       at both corners. The full design, 1,160,369 cells of which 21 are SRAM macros
+       at both corners. The full design, 1,158,537 cells of which 21 are SRAM macros
        (``make synth`` on this revision), has not been placed, so the wires between
        units and between the 16 dense slices are timed only without wires by
-       ``make synth`` (+4.54 ns setup before placement, in a capture lane, and -0.61 ns
+       ``make synth`` (+4.75 ns setup before placement, in a capture lane, and -0.61 ns
        hold before the clock tree, at the SRAM data inputs). The release of the hard
        reset from its synchronizers and of the watchdog's recovery lines through the
        gates of ``bz_top`` is timed the same way, after ``repair_design`` has buffered
-       the 3,501 reset nets to at most 8 loads each. Each of the 23,991 clear pins they
+       the 3,321 reset nets to at most 8 loads each. Each of the 22,740 clear pins they
        reach has a recovery and a removal check, with +13.71 ns recovery slack (the
        store reset into the decoder's weight store) and +0.74 ns removal slack (the
        I2C recovery line into the I2C target). The clock is ideal in these figures, so
@@ -32,41 +32,29 @@ Targets and sign-off
        cycle. ``make pnr PNR_BLOCK=bz_score_hist`` budgets the word input as a register
        output and leaves +0.27 ns on that path at the slow corner, and the register
        file's address decode in front of it is timed only by ``make synth``.
-   * - Dense latent slack after layout below the layer-shape figure
-     - The worst setup path of ``make pnr PNR_BLOCK=bz_dense_latent`` runs from the
-       row input ``in_row_i`` through the weight-parity and select checks to
-       ``events_o``, without a register. It had +0.49 ns at the slow corner on the
-       layer-shape RTL and must not get longer. With the W-bit saturation it had
-       +0.39 ns (28,177 cells, hold +0.47 and +0.196 ns). The checks are now formed
-       for every row from registered state and the row only selects one, which raised
-       the path's slack before placement from +2.19 to +2.83 ns and after detailed
-       placement from +0.89 to +1.37 ns. Hold repair at the clock tree then puts two
-       delay cells on ``in_row_i[0]``, whose input hold budget is 0.2 ns against a
-       clock arriving about 0.6 ns late at the fast corner, and that layout stood at
-       +0.31 ns after global routing. The target is missed after these two attempts.
-       Registering the events would change the unit's cycle table, and the input
-       hold budget is a constraint of the block, which is not relaxed.
    * - Drivers over the fanout limit and thin hold margin in the layouts
-     - Every block of ``make pnr`` that was routed on this revision or the layer-shape
-       revision has no slew or capacitance violation, but drivers remain over the
+     - Every block of ``make pnr`` has no slew or capacitance violation, but drivers remain over the
        platform's fanout limit of 8: 2 in the latency buffer, 60 in the best-choice unit, 55 in the super-cell unit, 1 in the capture lane, 33
-       in the mask stage, 64 in the convolution's filter unit, 127 in the dense latent,
+       in the mask stage, 58 in the convolution's filter unit, 135 in the dense latent,
        42 in the framer, 163 in the histogram, 20 in the watchdog,
-       105 in the scorer, 45 in the transposed-convolution filter, 183 in the
-       activation delay, 37 in the error stage and 287 in the decoder's dense group.
+       108 in the scorer, 40 in the transposed-convolution filter, 183 in the
+       activation delay, 39 in the error stage and 280 in the decoder's dense group.
        The worst hold slack at the fast corner is positive everywhere but at or below
-       the flow's 0.2 ns repair margin in several blocks, +0.224 ns in the best-choice
-       unit (repaired to 0.3 ns, below that margin, as in the two layouts before at
-       +0.226 and +0.194 ns), +0.192 ns in the super-cell unit, +0.15 ns in the capture lane, +0.196 ns in the dense latent and +0.199 ns
-       in the histogram. The framer has +0.192 ns on this revision (+0.206 ns on the watchdog revision) and the watchdog, repaired to 0.3 ns,
-       +0.283 ns. The error stage, the scorer, the activation delay, the convolution's
-       filter unit, the dense latent and the transposed-convolution filter were laid out
-       on the layer-shape RTL, which this revision does not change in those units. The
-       capture lane and the histogram were laid out on earlier revisions, the mask stage
-       on this one, the watchdog on the watchdog revision, the framer and the latency
-       buffer (hold +0.28 ns) on the best-choice revision, and the best-choice unit,
-       with its merge in ``bz_best_merge``, and the super-cell unit on this one. The
-       framer was not laid out again with the two-bit payload.
+       the flow's 0.2 ns repair margin in several blocks: +0.15 ns in the capture lane,
+       +0.19 ns in the activation delay, +0.191 ns in the scorer and the dense latent,
+       +0.192 ns in the super-cell unit, the framer and the decoder's dense group,
+       +0.195 ns in the error stage, +0.196 ns in the convolution's filter unit and
+       +0.199 ns in the histogram. The best-choice unit, repaired to 0.3 ns, has
+       +0.224 ns, below that margin, as in the two layouts before at +0.226 and
+       +0.194 ns, and the watchdog, also repaired to 0.3 ns, has +0.26 ns. The scorer,
+       the convolution's filter unit, the dense latent, the decoder's dense group,
+       transposed-convolution filter and error stage and the watchdog were laid out on
+       this revision, the mask stage on the revision before it, the best-choice unit,
+       with its merge in ``bz_best_merge``, and the super-cell unit on the super-cell
+       revision, the framer and the latency buffer (hold +0.28 ns) on the best-choice
+       revision, the activation delay on the layer-shape revision and the capture lane
+       and the histogram on earlier revisions. The framer was not laid out again with
+       the two-bit payload.
    * - Gate-level test without delays and on the trigger link only
      - ``make gate`` simulates the netlist of ``make synth`` in Icarus from X without
        the cell delays (``-gno-specify``), so it shows function and a known state
@@ -74,13 +62,11 @@ Targets and sign-off
        rather than loaded over I2C, only the settings of the case set and CTRL are
        written and STATUS is read over I2C, and the readout link, fast commands,
        upsets, the histogram's registers and the watchdog's recoveries are not
-       exercised at gate level. On this revision's netlist the reset check and the
-       plain set of 200 frames passed. The half-link set ``half_w2k16`` (80 frames)
-       passed on the netlist of the revision before the super cells. The super-cell set
-       ``super_full`` (128 frames) passed on a netlist that differs from this
-       revision's only in the weight stores' write-back grant, and ``super_half`` has
-       not been run to its end, so no half-link super-cell frame has been compared at
-       gate level.
+       exercised at gate level. On this revision's netlist the reset check, the
+       plain set of 200 frames and the super-cell set ``super_full`` (128 frames)
+       passed. The half-link set ``half_w2k16`` (80 frames) passed on the netlist of the
+       revision before the super cells, and ``super_half`` has not been run to its end,
+       so no half-link super-cell frame has been compared at gate level.
        ``make gate-rtl`` passes both sets on the RTL.
    * - Top-level tests on seeds 2 to 6 not run on this revision
      - ``make seeds SEEDS="2 3 4 5 6"`` was not run whole. On the revision before the
@@ -109,17 +95,17 @@ Targets and sign-off
      - The per-landing check must stay within 12,000 s of processor time summed over the
        targets of ``make ci`` and end in under 100 minutes on two cores. On this
        revision ``.ci/run`` from a clean clone with an empty HOME passed 221 of 221
-       targets twice, summing 22,174 s and 23,149 s, both on eight cores shared with a
-       whole-design synthesis and timing, a layout and two gate-level simulations. Every
-       group took about twice its figure of the revision before (the top-level build
-       1,846 s against 928 s, the unit tests 2,191 s against 1,193 s), which measured
-       11,157 s on a less loaded machine. This revision adds three store bench tests,
-       about 5 s to each run of ``unit-store`` and its mutants. The budget is therefore
-       missed as measured, and no run on an idle machine or restricted to two cores was
-       made. A testbench change that moves every write of design state into processes
-       of their own, so that Verilator no longer evaluates most of the design in its
-       active region, cut the top-level tests' processor time by 20 % (90 tests,
-       identical logs), and is not in the tree.
+       targets in 33 minutes on eight cores, beside one gate-level simulation, and the
+       targets summed 12,745 s: the top-level build 1,090 s, the top-level tests with it
+       5,762 s, the unit tests 1,454 s, the mutants 4,194 s, the proofs 187 s and lint,
+       elaboration and the reports 58 s. The budget is missed by 745 s, about 6 %. The
+       two runs of the hard-reset revision summed 22,174 s and 23,149 s on a machine
+       shared with a synthesis, a layout and two gate-level simulations, which about
+       doubled every group. No run restricted to two cores was made. A testbench change
+       that moves every write of design state into processes of their own, so that
+       Verilator no longer evaluates most of the design in its active region, cut the
+       top-level tests' processor time by 20 % (90 tests, identical logs), and is not in
+       the tree.
    * - Tests outside ``make ci``
      - ``make top-long`` runs ``full_load_enc1`` to ``enc3`` and ``full_load_dec1`` to
        ``dec3`` (``dv/top/tests_long.list``), each about 260 s of processor time,
@@ -127,7 +113,7 @@ Targets and sign-off
        ``full_load_enc0`` and ``full_load_dec0``, so only the first quarter of each
        store's address range is loaded over I2C at full length in CI, and the other
        quarters are loaded in part by ``top-dec_loads``, ``top-i2c`` and the loading
-       tests. All six passed on this revision's RTL in the landing check that ran them before
+       tests. All six passed on an earlier revision's RTL in the landing check that ran them before
        the split, from the testbench before its clock started low, in 253 to 273 s each.
    * - Line coverage of the units from their unit tests only
      - The top-level testbench of ``make ci`` counts cover points and the lines of

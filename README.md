@@ -224,17 +224,17 @@ also 20 %, and a port with logic on both sides half the period.
 | `bz_latency_buffer` | whole unit, 17 SRAM macros in four pairs of rows facing one pin channel each, 1.77 x 1.63 mm die | 1,141 and 17 macros |
 | `bz_capture_lane` | one of the 16 capture lanes, with its quarter select of the pedestal, gain and threshold words | 3,237 |
 | `bz_capture_mask` | the dead-channel mask stage of capture, whole | 18,183 |
-| `bz_scorer` | whole unit | 20,111 |
+| `bz_scorer` | whole unit | 20,301 |
 | `bz_conv_filter` | filter unit 1 of eight, with both selects of the stride | 32,033 |
-| `bz_dense_latent` | one of the 16 latents | 33,439 |
+| `bz_dense_latent` | one of the 16 latents | 33,848 |
 | `bz_trig_framer` | whole unit, with its format copy and the half-link frame | 4,122 |
 | `bz_score_hist` | whole unit, placed at 30 % utilization | 20,281 |
-| `bz_watchdog` | whole unit, hold repaired to 0.3 ns | 1,477 |
+| `bz_watchdog` | whole unit, hold repaired to 0.3 ns | 1,444 |
 | `bz_best_choice` | whole unit, hold repaired to 0.3 ns | 11,810 |
 | `bz_super_cells` | whole unit | 6,963 |
-| `bz_dec_dense_group` | one of the eight filter groups of the decoder's dense layer | 88,439 |
+| `bz_dec_dense_group` | one of the eight filter groups of the decoder's dense layer | 88,448 |
 | `bz_dec_tconv_filter` | one of the eight filters of the transposed convolution, without the sum across filters | 18,433 |
-| `bz_dec_error` | whole unit | 14,836 |
+| `bz_dec_error` | whole unit | 14,867 |
 | `bz_dec_act_delay` | whole unit | 15,130 |
 
 ## Release
@@ -242,20 +242,23 @@ also 20 %, and a port with logic on both sides half the period.
 Release 1.0 is the design without the decoder. Later revisions added the decoder with
 its weight store and reconstruction score, then the programmable layer shapes, then
 dead-channel masking, then the selectable latent widths and the half link, then the
-score histogram, then the watchdog. This revision adds the best-choice trigger payload,
-the first feature beyond the statement of work, with a new unit `bz_best_choice` in the
-encoder, TRIG_PAYLOAD in the register file and the framer's packing of the list.
-Layout figures of every block other than `bz_best_choice` and `bz_latency_buffer` were
-measured on earlier RTL, as each row says, and this revision does not change those
-blocks' logic except the framer, whose change is the packing select of the list. Rows
-that name no revision were measured on this revision's RTL or, where the row says so,
-on the watchdog revision's, which this revision changes only as described here. The
-revision after the super-cell payload changes the RTL only in the weight stores, which
-take the hard reset to drop a request copied while it clears slow control, and in
-their wiring in `bz_top`. No block of `make pnr` holds them, so the layout rows that
-say "this revision" and name no other were measured on the super-cell revision, whose
-blocks this one leaves unchanged, except the mask stage, laid out again on it. The
-rows of `make synth`, `make gate`, `unit-store` and `.ci/run` are of this revision.
+score histogram, then the watchdog. The best-choice trigger payload followed, the
+first feature beyond the statement of work, with a new unit `bz_best_choice` in the
+encoder, TRIG_PAYLOAD in the register file and the framer's packing of the list, and
+then the super-cell payload with its unit `bz_super_cells`. Two revisions after the
+super-cell payload change only the handling of the hard reset. The first, the
+hard-reset revision, makes the weight stores take the hard reset, so that a request copied while it clears slow
+control is dropped. No block of `make pnr` holds the stores, and the mask stage was
+laid out again on it. The second, this revision, holds the word select of every
+parameter bank without a reset and makes the register file's run entry wait for a load
+on its way to a store. The scorer, the convolution's filter unit, the dense latent and
+the decoder's dense group, transposed-convolution filter and error stage hold
+parameter banks and were laid out again on this revision, as was the watchdog, whose
+change is a comment. Each layout row names the revision it was measured on. Rows of
+other kinds that name no revision were measured on this revision's RTL or on an
+earlier revision's, and those measured by a target of `make ci` passed again on this
+revision. The rows of `make synth`, `make gate`, `unit-common`, `unit-slowctrl` and
+`.ci/run` are of this revision.
 
 ## Measured results
 
@@ -265,6 +268,8 @@ rows of `make synth`, `make gate`, `unit-store` and `.ci/run` are of this revisi
 | throughput | one frame per slot over 5,000 slots in distance mode and 5,200 slots in the reconstruction, either and both modes, over at least 2,000 slots in each of six shapes, over 2,000 slots with each of five masks in the reset shape and at stride 1, and over 2,011 to 2,031 slots in each of three half-link formats (16 latents of 2 bits, 5 of 6 bits, 8 of 4 bits at stride 1), none lost | one frame per slot | `make top-sustained`, `make top-dec_latency`, `make top-shape_latency`, `make top-mask_latency`, `make top-half_latency` |
 | scrub round, word 0 to word 0 | at most 2,560 cycles in both stores, proved for every input sequence with the store enabled | at most 2,560 cycles | `make formal-scrub`, `make formal-scrub_decoder`, `make unit-store` |
 | golden words through a hard reset | a request torn by the clear at the edge that copies it, in eight cases in each of the three store benches (four masks of cleared bits, the store's reset one or two edges after that edge, three release orders) and a reset too short for the store's synchronizer in two: no golden word changed and no write of the torn address; run or the request cleared in mid-cycle before a write-back's grant changed no port capture | no golden word changed except by a load completed before the reset | `make unit-store` |
+| working words through a hard reset | the reset falling before a working word's write edge while the bank's select bits clear one by one and in groups, 60 cases in an encoder bank and 64 in a decoder bank: the write in flight completed and no other word changed (50,324 checks) | no working word takes another word's value | `make unit-common` |
+| run entry and loads | 40 cases in which the last condition of a pending run request (either store busy, DEC_SWEPT, either store restoring) clears one cycle before, at or after the take of an encoder or decoder load, or while the load waits on the port: the run state began only once the store had copied the load and was idle again, and a load taken after the entry was refused (8,797,425 checks) | the run state entered only once no load waits | `make unit-slowctrl` |
 | random single upsets, CI seed | 800 upsets with the decoder enabled (374 in flops, 426 in SRAM) over 111,747 flop bits in 12,850 registers and 331,520 SRAM bits, 146 of them in the decoder and 93 in its store: no unflagged frame or record in 46,658 frames and 9,357 records, no trigger frame failing CRC-8, 32 cycles on every frame, all 269 upset parameter words repaired (137 of them decoder words), the slowest in 2,250 cycles | every differing frame or record flagged, every upset word repaired within 2,560 cycles, 32 cycles on every frame | `make top-campaign` |
 | random single upsets, four seeds | revision before the super cells (`make campaign-long` now runs six seeds and was not run on this revision): 6,000 upsets with the decoder enabled and every watchdog monitor on, 1,500 on each of seeds 101 to 104: seed 101 the latents on the half link (16 of 2 bits), 102 the best-choice list on the full link with 18 channels masked (DEAD_MASK 0x910420881D08428B), 103 the latents on the full link in the shape 0x0371 (stride 1, two filters, eight latents, four decoder filters), 104 the list on the half link in that shape and mask; no unflagged frame or record (0 escapes) in 452,252 trigger frames and 70,283 records, no trigger frame failing CRC-8, all 2,079 upset parameter words repaired (665 of them words that the shape does not read), the slowest in 2,381 cycles, SEFI_RECOVERIES 0 and I2C_TIMEOUTS 0 on every seed; run on the testbench before its clock started low, where seed 104 shows the five watchdog line assertions at time 0 that this revision's clock fix removes, and one weight-bank assertion that an upset makes | as above | `make campaign-long` |
 | decoder words and datapath registers upset | 13 working words (EW, EB, TW, TB and all four RTHR words) and 240 decoder datapath registers upset with the decoder enabled: every one of 38 frames that read a failing word flagged, every word repaired in at most 14 cycles, 239 of the register upsets hit parity, each with a flagged frame, and the test requires a hit for every flagged frame and a flag for every hit; a golden single and double error in the decoder store counted in DEC_GOLDEN_CORRECTED and DEC_GOLDEN_UNCORRECTABLE and logged in DEC_BAD_ADDR with the encoder counters unchanged; the same upsets with the decoder disabled flag and count nothing | every frame that used a failing word or register flagged, the word repaired within 2,560 cycles, nothing flagged or counted with the decoder disabled | `make top-dec_param_upset` |
@@ -296,33 +301,33 @@ rows of `make synth`, `make gate`, `unit-store` and `.ci/run` are of this revisi
 | super-cell payload at the top level | latency 32 and no frame lost over 2,000 clean slots on the full and 2,000 on the half link, 13,586 frames equal to the model and 2,000 full-link frames whose cell sums give their energy field; nine runs changing among all three payloads on both links with every frame in flight suspect and 150 clean frames of each run equal to the model; a write of 3 refused in the configuration state and every run-state write of TRIG_PAYLOAD refused (11 writes, 8 refused, each counted, value kept); 288 flips of the TRIG_PAYLOAD copies and of the unit's LINK_HALF copy with the cells on both links and the list on the half link, TMR_CORRECTED +96 per pass and no output changed; 16 parity flips in the unit's 8 registers flag exactly their 16 slots with PARITY_HITS 16 and EXCLUDED 16 with the cells selected, and nothing in the other two payloads; anomaly bits, records (2,132 words), HIST_SEQ and both histogram banks equal in all three payloads over 700 slots; every test with SEFI_RECOVERIES and I2C_TIMEOUTS at 0 | as specified | `make top-super_latency`, `make top-payload_change`, `make top-payload_refused`, `make top-payload_copy_upset`, `make top-super_parity_upset`, `make top-payload_compare` |
 | super-cell vectors (review finding C2) | 128 frames in each of three sets, the full link at ESUM_SHIFT 12 and at 0 and the half link, with a dead-channel mask, zero suppression, channels at 65,535, saturated and empty cells in one frame, every peak position and every code exponent: every trigger word equal to NumPy, 256 energy fields against the cell sums, 512 codes against the code of the model's sum, 384 sums against the energy sum before ESUM_SHIFT | every word equal | `make top-super_vectors` |
 | super-cell unit | every case of the plan at full rate against the bench's own reference on both links (every channel alone, every channel at 65,535, ties within and across words, masked channels, every code exponent), the four sums against the 64 energies in every slot, 96 parity flips each flagging exactly its slot and counted once, copy flips changing no field, seeds 1 to 8; 9 mutant rows of the unit, the encoder's select and the register file's refusal (M103 to M111) killed | every check passes | `make unit-super`, `make mutant-M103` to `make mutant-M111` |
-| line and branch coverage of the RTL | 96.7% of Verilator's points (1,187 of 1,228): the units' lines from every unit test and the lines of `rtl/top` from the 91 top-level tests of `dv/top/tests.list`, whose build counts no other line (`TOP_COVERAGE=points`); 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
+| line and branch coverage of the RTL | 96.8% of Verilator's points (1,193 of 1,233): the units' lines from every unit test and the lines of `rtl/top` from the 91 top-level tests of `dv/top/tests.list`, whose build counts no other line (`TOP_COVERAGE=points`); 7 points excluded with their reasons in `dv/coverage_exclusions.txt` | 90% | `make ci` (coverage-report) |
 | cover points of the test plan | 504 of 509 hit over every unit test and every top-level test of `make ci`, none of the 499 points named in `doc/test_plan.rst` missing from the data, the 39 points of the super-cell payload among them; the 5 points of the I2C watchdog tests, which run in `make top-long`, listed in `dv/coverage_outside.txt` and not counted | every point hit | `make ci` (coverage-report) |
 | mutants killed | 96 of 97 killed, M09 waived with its reason in `dv/mutants/waivers.txt`; M103 to M111 drawn over the super-cell unit, the encoder's select and the register file's refusal, and M94, M95 and M100 left the table with their lines | every survivor killed, proved or waived (at most 2) | `make ci` (mutant-*) |
-| `make ci` run time | this revision, from a clean clone with an empty HOME: 221 of 221 targets passed twice, in 81 and 63 minutes on eight cores shared with a whole-design synthesis, a layout and two gate-level simulations, summing 22,174 s and 23,149 s of processor time over the targets (second run: the top-level build 1,846 s, the top-level tests with it 12,170 s, the unit tests 2,191 s, the mutants 8,139 s, the proofs 319 s), over the budget; the revision before measured 11,157 s on a less loaded machine, with its build at 928 s; no run on an idle machine or on two cores was made (`doc/known_issues.rst`) | at most 12,000 s of processor time, under 100 minutes on two cores | `.ci/run` |
+| `make ci` run time | this revision, from a clean clone with an empty HOME: 221 of 221 targets passed in 33 minutes on eight cores beside one gate-level simulation, summing 12,745 s of processor time over the targets (the top-level build 1,090 s, the top-level tests with it 5,762 s, the unit tests 1,454 s, the mutants 4,194 s, the proofs 187 s), 745 s over the budget; the hard-reset revision summed 22,174 s and 23,149 s on a machine shared with a synthesis, a layout and two gate-level simulations; no run on two cores was made (`doc/known_issues.rst`) | at most 12,000 s of processor time, under 100 minutes on two cores | `.ci/run` |
 | top-level tests on more seeds | not run whole: on the revision before the super cells every test of `make ci` and `make top-long` passed on seed 2 (96 runs) and 8 tests on seed 3; the super-cell tests passed on seeds 1 and 2 (`doc/known_issues.rst`) | every test passes | `make seeds SEEDS="2 3 4 5 6"` |
 | triplicated bits kept as three flops | this revision: all 5,000 bits of 558 registers (47 bits constant in all copies), every unit with triplicated registers of its own, the super-cell unit's six registers (16 bits) and the two-bit TRIG_PAYLOAD copies among them | every bit | `make synth` |
-| synthesized size | this revision: 1,160,369 cells of which 21 are SRAM macros, 17.08 mm2 of standard cells; the super-cell unit 6,963 cells (`make synth SYNTH_TOP=bz_super_cells`); synthesis in 60 minutes and 5.2 GB, timing in about 25 minutes, on a machine shared with a landing check and a layout | | `make synth` |
-| setup slack at 64 MHz, slow corner, before placement | this revision: +4.54 ns after design-rule repair, without wires or clock tree, from a capture lane's input quarter copy to its energy register's parity; the payload units +7.98 ns (from the super-cell unit's energy register), the watchdog +9.62 ns, the histogram +6.92 ns, the golden SRAM read paths +5.50 ns, the framer +9.48 ns, 0.61 ns below the +10.09 ns of the revision before the super cells, a missed target (`doc/known_issues.rst`); hold -0.61 ns before the clock tree, at an SRAM macro's data input, reported and not checked | no negative slack, the framer's slack not below the previous revision's | `make synth` |
-| recovery and removal slack of the reset nets at 64 MHz, slow corner, before placement | this revision: recovery +13.71 ns from the store reset's synchronizer through its vote to the decoder weight store's word marks, removal +0.74 ns from the watchdog's I2C recovery line to the I2C target's state; 23,991 clear pins checked, 6 behind `rst_ni` alone (the hard reset's synchronizer) and 91,559 tied off; 3,501 reset nets after design-rule repair, none above 8 loads; ideal clock, without wires | no negative slack | `make synth` |
+| synthesized size | this revision: 1,158,537 cells of which 21 are SRAM macros, 17.07 mm2 of standard cells; the super-cell unit 6,963 cells (`make synth SYNTH_TOP=bz_super_cells`, super-cell revision); synthesis in 46 minutes and 5.3 GB on a machine shared with seven layouts; the timing step ran out of memory beside them and was run again alone by its own command line, in 24 minutes | | `make synth` |
+| setup slack at 64 MHz, slow corner, before placement | this revision: +4.75 ns after design-rule repair, without wires or clock tree, from a capture lane's input quarter copy to its energy register's parity; the payload units +7.98 ns (from the super-cell unit's energy register), the watchdog +9.62 ns, the histogram +6.92 ns, the golden SRAM read paths +5.50 ns, the framer +9.48 ns, 0.61 ns below the +10.09 ns of the revision before the super cells, a missed target (`doc/known_issues.rst`); hold -0.61 ns before the clock tree, at an SRAM macro's data input, reported and not checked | no negative slack, the framer's slack not below the previous revision's | `make synth` |
+| recovery and removal slack of the reset nets at 64 MHz, slow corner, before placement | this revision: recovery +13.71 ns from the store reset's synchronizer through its vote to the decoder weight store's word marks, removal +0.74 ns from the watchdog's I2C recovery line to the I2C target's state; 22,740 clear pins checked, 6 behind `rst_ni` alone (the hard reset's synchronizer) and 92,816 tied off; 3,321 reset nets after design-rule repair, none above 8 loads; ideal clock, without wires | no negative slack | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
-| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on the netlist of this revision (240 s of Icarus beside other builds) | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
-| trigger frames of the gate-level netlist from X | on the netlist of this revision: 200 of 200 frames of the plain set equal to NumPy, no cycle with an unknown control output (5,233 s of Icarus beside a landing check); on the netlist of the revision before the super cells, 80 of 80 frames of the half-link format set of 16 latents of 2 bits (2,675 s); on a netlist that differs from this revision's only in the weight stores' write-back grant, 128 of 128 frames of the super-cell set `super_full`, no cycle with an unknown control output (5,176 s); the set `super_half` was not run to its end (`doc/known_issues.rst`) | every frame equal, 32 cycles on every frame | `make gate`, `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS=+FORMAT_SET=super_full` |
-| layout of a capture lane at 64 MHz, merged stages and quarter select | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.68 ns slow and +4.45 ns fast, hold +0.50 and +0.15 ns, 3,420 cells; 1 driver over the fanout limit of 8; the worst path runs from a pedestal word through the merged pedestal-to-threshold stage to the energy register | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_capture_lane` |
-| layout of the capture's mask stage at 64 MHz | this revision, from the default block list of `make pnr`: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +1.53 ns slow and +5.91 ns fast, hold +0.57 and +0.22 ns, 17,387 cells, in 151 minutes on three cores beside other builds; 33 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_capture_mask` |
-| layout of the latency buffer at 64 MHz | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.68 ns slow and +6.58 ns fast, hold +0.66 and +0.28 ns, 7,556 cells and 17 SRAM macros, in 41 minutes beside other builds; 2 drivers over the fanout limit of 8 (histogram revision: +4.53 and +6.50 ns, hold +0.57 and +0.17 ns) | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
-| layout of the scorer at 64 MHz, with the shape copy | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.10 ns slow and +3.91 ns fast, hold +0.47 and +0.19 ns, 21,469 cells; 105 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_scorer` |
-| layout of the convolution's filter unit 1 at 64 MHz, with the stride selects, placed at 30 % utilization | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.72 ns slow and +4.01 ns fast, hold +0.48 and +0.20 ns, 25,799 cells, in 96 minutes; 64 drivers over the fanout limit of 8 (on the layer-shape RTL, which this revision does not change in the convolution) | as above | `make pnr PNR_BLOCK=bz_conv_filter` |
-| layout of a dense latent at 64 MHz, with the shape logic and the W-bit saturation | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +0.39 ns slow and +2.96 ns fast, hold +0.47 and +0.196 ns, 28,177 cells, in 53 minutes; 127 drivers over the fanout limit of 8; the worst path runs from `in_row_i` to `events_o` with 0.10 ns less slack than the +0.49 ns of the layer-shape RTL, a missed target (`doc/known_issues.rst`); measured before the row checks were formed per row, whose layout was not finished | no negative slack, and the worst path no longer than +0.49 ns slack | `make pnr PNR_BLOCK=bz_dense_latent` |
-| layout of the framer at 64 MHz, with the format copy, the half-link frame, the training after a grid recovery and the packing of the best-choice list | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.21 ns slow and +6.00 ns fast, hold +0.37 and +0.192 ns, 4,506 cells, in 17 minutes of the flow's last stages beside other builds; 42 drivers over the fanout limit of 8; watchdog revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.22 ns slow and +5.99 ns fast, hold +0.41 and +0.206 ns, 4,471 cells, in 37 minutes beside other builds; 43 drivers over the fanout limit of 8 (latent-width revision: +3.17 and +5.97 ns, hold +0.35 and +0.198 ns) | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_trig_framer` |
+| control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on the netlist of this revision (135 s of Icarus beside other builds) | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
+| trigger frames of the gate-level netlist from X | on the netlist of this revision: 200 of 200 frames of the plain set equal to NumPy, no cycle with an unknown control output (4,399 s of Icarus beside other builds); 128 of 128 frames of the super-cell set `super_full`, no cycle with an unknown control output (3,617 s); on the netlist of the revision before the super cells, 80 of 80 frames of the half-link format set of 16 latents of 2 bits (2,675 s); the set `super_half` was not run to its end (`doc/known_issues.rst`) | every frame equal, 32 cycles on every frame | `make gate`, `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS=+FORMAT_SET=super_full` |
+| layout of a capture lane at 64 MHz, merged stages and quarter select | dead-channel masking revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.68 ns slow and +4.45 ns fast, hold +0.50 and +0.15 ns, 3,420 cells; 1 driver over the fanout limit of 8; the worst path runs from a pedestal word through the merged pedestal-to-threshold stage to the energy register | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_capture_lane` |
+| layout of the capture's mask stage at 64 MHz | hard-reset revision, unchanged since, from the default block list of `make pnr`: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +1.53 ns slow and +5.91 ns fast, hold +0.57 and +0.22 ns, 17,387 cells, in 151 minutes on three cores beside other builds; 33 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_capture_mask` |
+| layout of the latency buffer at 64 MHz | best-choice revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.68 ns slow and +6.58 ns fast, hold +0.66 and +0.28 ns, 7,556 cells and 17 SRAM macros, in 41 minutes beside other builds; 2 drivers over the fanout limit of 8 (histogram revision: +4.53 and +6.50 ns, hold +0.57 and +0.17 ns) | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
+| layout of the scorer at 64 MHz, with the shape copy | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.05 ns slow and +3.92 ns fast, hold +0.47 and +0.191 ns, 21,680 cells, in 136 minutes beside other builds; 108 drivers over the fanout limit of 8 (layer-shape revision: +2.10 and +3.91 ns, hold +0.47 and +0.19 ns) | as above | `make pnr PNR_BLOCK=bz_scorer` |
+| layout of the convolution's filter unit 1 at 64 MHz, with the stride selects, placed at 30 % utilization | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.24 ns slow and +4.00 ns fast, hold +0.48 and +0.196 ns, 25,770 cells, in 178 minutes beside other builds; 58 drivers over the fanout limit of 8 (layer-shape revision: +2.72 and +4.01 ns, hold +0.48 and +0.20 ns) | as above | `make pnr PNR_BLOCK=bz_conv_filter` |
+| layout of a dense latent at 64 MHz, with the shape logic and the W-bit saturation | this revision, with the row checks formed per row: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +0.96 ns slow and +3.20 ns fast, hold +0.46 and +0.191 ns, 28,740 cells, in 196 minutes beside other builds; 135 drivers over the fanout limit of 8; the worst path runs from `in_row_i` to `events_o` with +0.96 ns, against +0.49 ns on the layer-shape RTL and +0.39 ns with the W-bit saturation before the row checks were formed per row | no negative slack, and the worst path no longer than +0.49 ns slack | `make pnr PNR_BLOCK=bz_dense_latent` |
+| layout of the framer at 64 MHz, with the format copy, the half-link frame, the training after a grid recovery and the packing of the best-choice list | best-choice revision, before the two-bit payload select of the super-cell revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.21 ns slow and +6.00 ns fast, hold +0.37 and +0.192 ns, 4,506 cells, in 17 minutes of the flow's last stages beside other builds; 42 drivers over the fanout limit of 8; watchdog revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.22 ns slow and +5.99 ns fast, hold +0.41 and +0.206 ns, 4,471 cells, in 37 minutes beside other builds; 43 drivers over the fanout limit of 8 (latent-width revision: +3.17 and +5.97 ns, hold +0.35 and +0.198 ns) | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_trig_framer` |
 | layout of the score histogram at 64 MHz, placed at 30 % utilization | histogram revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +0.27 ns slow and +2.89 ns fast, hold +0.49 and +0.199 ns, 20,827 cells, in 67 minutes on three cores beside other builds; 163 drivers over the fanout limit of 8; the worst path runs from `hist_req_i.word` through the frozen-word select to `hist_rsp_o` | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_score_hist` |
-| layout of the watchdog at 64 MHz, hold repaired to 0.3 ns | watchdog revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.37 ns slow and +3.73 ns fast, hold +0.54 and +0.28 ns, 1,634 cells, in 16 minutes beside other builds; 20 drivers over the fanout limit of 8; an earlier layout repaired to 0.2 ns left +0.171 ns hold at the fast corner | every net routed, no DRC, no negative slack, power grid connected, hold slack at least 0.2 ns | `make pnr PNR_BLOCK=bz_watchdog` |
-| layout of the best-choice unit at 64 MHz, hold repaired to 0.3 ns | this revision, with the merge in `bz_best_merge`: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.20 ns slow and +5.94 ns fast, hold +0.59 and +0.224 ns, 14,997 cells, in 104 minutes beside other builds; 60 drivers over the fanout limit of 8; hold is still below its 0.3 ns repair margin, as on the two layouts before (+0.226 and +0.194 ns) (`doc/known_issues.rst`) | every net routed, no DRC, no negative slack, power grid connected, hold slack at least 0.2 ns | `make pnr PNR_BLOCK=bz_best_choice` |
-| layout of the super-cell unit at 64 MHz | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.95 ns slow and +6.27 ns fast, hold +0.47 and +0.192 ns, 8,438 cells, in 28 minutes beside other builds; 55 drivers over the fanout limit of 8; fast-corner hold below the 0.2 ns repair margin (`doc/known_issues.rst`) | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_super_cells` |
+| layout of the watchdog at 64 MHz, hold repaired to 0.3 ns | this revision, whose change to the unit is a comment: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.30 ns slow and +3.71 ns fast, hold +0.61 and +0.26 ns, 1,593 cells, in 25 minutes beside other builds; 20 drivers over the fanout limit of 8 (watchdog revision: +2.37 and +3.73 ns, hold +0.54 and +0.28 ns); an earlier layout repaired to 0.2 ns left +0.171 ns hold at the fast corner | every net routed, no DRC, no negative slack, power grid connected, hold slack at least 0.2 ns | `make pnr PNR_BLOCK=bz_watchdog` |
+| layout of the best-choice unit at 64 MHz, hold repaired to 0.3 ns | super-cell revision, unchanged since, with the merge in `bz_best_merge`: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.20 ns slow and +5.94 ns fast, hold +0.59 and +0.224 ns, 14,997 cells, in 104 minutes beside other builds; 60 drivers over the fanout limit of 8; hold is still below its 0.3 ns repair margin, as on the two layouts before (+0.226 and +0.194 ns) (`doc/known_issues.rst`) | every net routed, no DRC, no negative slack, power grid connected, hold slack at least 0.2 ns | `make pnr PNR_BLOCK=bz_best_choice` |
+| layout of the super-cell unit at 64 MHz | super-cell revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.95 ns slow and +6.27 ns fast, hold +0.47 and +0.192 ns, 8,438 cells, in 28 minutes beside other builds; 55 drivers over the fanout limit of 8; fast-corner hold below the 0.2 ns repair margin (`doc/known_issues.rst`) | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_super_cells` |
 | layout of the decoder's activation delay at 64 MHz, entries written in turn, hold repaired to 0.2 ns | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.32 ns slow and +6.40 ns fast, hold +0.47 and +0.19 ns, 17,566 cells; 183 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_act_delay` |
-| layout of the decoder's error stage at 64 MHz | layer-shape revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.31 ns slow and +6.01 ns fast, hold +0.46 and +0.19 ns, 14,490 cells, in 130 minutes; 37 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_error` |
-| layout of a transposed-convolution filter of the decoder at 64 MHz, with its shape copy | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.20 ns slow and +5.53 ns fast, hold +0.51 and +0.21 ns, 18,512 cells, in 117 minutes; 45 drivers over the fanout limit of 8 (on the layer-shape RTL, unchanged since) | as above | `make pnr PNR_BLOCK=bz_dec_tconv_filter` |
-| layout of a dense group of the decoder at 64 MHz, with its copy of LATENTS and DEC_FILTERS, placed at 30 % utilization | routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.90 ns slow and +6.18 ns fast, hold +0.49 and +0.20 ns, 50,021 cells, in 122 minutes on four cores; 287 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_dec_dense_group` |
+| layout of the decoder's error stage at 64 MHz | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.45 ns slow and +6.07 ns fast, hold +0.46 and +0.195 ns, 14,547 cells, in 127 minutes beside other builds; 39 drivers over the fanout limit of 8 (layer-shape revision: +3.31 and +6.01 ns, hold +0.46 and +0.19 ns) | as above | `make pnr PNR_BLOCK=bz_dec_error` |
+| layout of a transposed-convolution filter of the decoder at 64 MHz, with its shape copy | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +2.07 ns slow and +5.51 ns fast, hold +0.51 and +0.207 ns, 18,510 cells, in 154 minutes beside other builds; 40 drivers over the fanout limit of 8 (layer-shape revision: +2.20 and +5.53 ns, hold +0.51 and +0.21 ns) | as above | `make pnr PNR_BLOCK=bz_dec_tconv_filter` |
+| layout of a dense group of the decoder at 64 MHz, with its copy of LATENTS and DEC_FILTERS, placed at 30 % utilization | this revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.22 ns slow and +5.91 ns fast, hold +0.47 and +0.192 ns, 50,122 cells, in 178 minutes on four cores beside other builds; 280 drivers over the fanout limit of 8 (layer-shape revision: +3.90 and +6.18 ns, hold +0.49 and +0.20 ns) | as above | `make pnr PNR_BLOCK=bz_dec_dense_group` |
 
 The proofs of `make formal` are complete (k-induction or PDR), not bounded: one
 upset copy never changes a voted output, the accept path neither loses nor
