@@ -63,10 +63,9 @@ Targets and sign-off
        written and STATUS is read over I2C, and the readout link, fast commands,
        upsets, the histogram's registers and the watchdog's recoveries are not
        exercised at gate level. On this revision's netlist the reset check, the
-       plain set of 200 frames and the super-cell set ``super_full`` (128 frames)
-       passed. The half-link set ``half_w2k16`` (80 frames) passed on the netlist of the
-       revision before the super cells, and ``super_half`` has not been run to its end,
-       so no half-link super-cell frame has been compared at gate level.
+       plain set of 200 frames and the super-cell sets ``super_full`` and
+       ``super_half`` (128 frames each) passed. The half-link set ``half_w2k16``
+       (80 frames) passed on the netlist of the revision before the super cells.
        ``make gate-rtl`` passes both sets on the RTL.
    * - Top-level tests on seeds 2 to 6 not run on this revision
      - ``make seeds SEEDS="2 3 4 5 6"`` was not run whole. On the revision before the

@@ -312,7 +312,7 @@ revision. The rows of `make synth`, `make gate`, `unit-common`, `unit-slowctrl` 
 | recovery and removal slack of the reset nets at 64 MHz, slow corner, before placement | this revision: recovery +13.71 ns from the store reset's synchronizer through its vote to the decoder weight store's word marks, removal +0.74 ns from the watchdog's I2C recovery line to the I2C target's state; 22,740 clear pins checked, 6 behind `rst_ni` alone (the hard reset's synchronizer) and 92,816 tied off; 3,321 reset nets after design-rule repair, none above 8 loads; ideal clock, without wires | no negative slack | `make synth` |
 | slew, capacitance and fanout violations after repair | none | none | `make synth` |
 | control outputs after reset, gate-level netlist from X | every control output known in each of the 200 cycles after reset, on the netlist of this revision (135 s of Icarus beside other builds) | every control output known | `make gate GATE_ARGS=+RESET_ONLY` |
-| trigger frames of the gate-level netlist from X | on the netlist of this revision: 200 of 200 frames of the plain set equal to NumPy, no cycle with an unknown control output (4,399 s of Icarus beside other builds); 128 of 128 frames of the super-cell set `super_full`, no cycle with an unknown control output (3,617 s); on the netlist of the revision before the super cells, 80 of 80 frames of the half-link format set of 16 latents of 2 bits (2,675 s); the set `super_half` was not run to its end (`doc/known_issues.rst`) | every frame equal, 32 cycles on every frame | `make gate`, `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS=+FORMAT_SET=super_full` |
+| trigger frames of the gate-level netlist from X | on the netlist of this revision: 200 of 200 frames of the plain set equal to NumPy, no cycle with an unknown control output (4,399 s of Icarus beside other builds); 128 of 128 frames of each super-cell set, `super_full` on the full link and `super_half` on the half link, no cycle with an unknown control output (3,617 s and 2,560 s); on the netlist of the revision before the super cells, 80 of 80 frames of the half-link format set of 16 latents of 2 bits (2,675 s) | every frame equal, 32 cycles on every frame | `make gate`, `make gate GATE_ARGS="+FORMAT_SET=half_w2k16 +FRAMES=80"`, `make gate GATE_ARGS=+FORMAT_SET=super_full`, `make gate GATE_ARGS=+FORMAT_SET=super_half` |
 | layout of a capture lane at 64 MHz, merged stages and quarter select | dead-channel masking revision: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +3.68 ns slow and +4.45 ns fast, hold +0.50 and +0.15 ns, 3,420 cells; 1 driver over the fanout limit of 8; the worst path runs from a pedestal word through the merged pedestal-to-threshold stage to the energy register | every net routed, no DRC, no negative slack, power grid connected | `make pnr PNR_BLOCK=bz_capture_lane` |
 | layout of the capture's mask stage at 64 MHz | hard-reset revision, unchanged since, from the default block list of `make pnr`: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +1.53 ns slow and +5.91 ns fast, hold +0.57 and +0.22 ns, 17,387 cells, in 151 minutes on three cores beside other builds; 33 drivers over the fanout limit of 8 | as above | `make pnr PNR_BLOCK=bz_capture_mask` |
 | layout of the latency buffer at 64 MHz | best-choice revision, unchanged since: routed, 0 DRC, 0 unrouted, no slew or capacitance violation, power grid connected, setup +4.68 ns slow and +6.58 ns fast, hold +0.66 and +0.28 ns, 7,556 cells and 17 SRAM macros, in 41 minutes beside other builds; 2 drivers over the fanout limit of 8 (histogram revision: +4.53 and +6.50 ns, hold +0.57 and +0.17 ns) | as above | `make pnr PNR_BLOCK=bz_latency_buffer` |
