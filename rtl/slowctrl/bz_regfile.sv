@@ -700,11 +700,13 @@ module bz_regfile
       ws_status_i.idle && dec_ws_status_i.idle && bus_q.run_request
   ));
 
+  logic load_out;
+  assign load_out = (ws_req_o.valid && ws_req_o.write) ||
+      (dec_ws_req_o.valid && dec_ws_req_o.write);
+
   run_entered_without_load :
-  assert property (@(posedge clk_i) disable iff (!rst_n) $rose(
-      cfg_o.run
-  ) |-> !(ws_req_o.valid && ws_req_o.write) && !(dec_ws_req_o.valid && dec_ws_req_o.write) &&
-      $past(!(ws_req_o.valid && ws_req_o.write) && !(dec_ws_req_o.valid && dec_ws_req_o.write)));
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      $rose(cfg_o.run) |-> !load_out && $past(!load_out));
 
   run_entered_when_swept :
   assert property (@(posedge clk_i) disable iff (!rst_n)
